@@ -1,0 +1,38 @@
+// Performance and error events into the counters and error log.
+interface iny_event_if;
+  import iny_pkg::*;
+
+  localparam int unsigned ErrSrcData = 0;
+  localparam int unsigned ErrSrcH2d = 1;
+  localparam int unsigned ErrSrcMshr = 2;
+  localparam int unsigned ErrSrcWb = 3;
+  localparam int unsigned NumErrSrc = 4;
+
+  // performance pulses
+  logic [NumBanks-1:0] lookup;
+  logic [NumBanks-1:0] hit;
+  logic [NumBanks-1:0] miss;
+  logic [NumBanks-1:0] eviction;
+  logic snoop;
+  logic pull;
+
+  // errors
+  logic [NumBanks-1:0] ecc_corrected;
+  logic [NumErrSrc-1:0] err_valid;
+  err_event_t err[NumErrSrc];
+
+  modport bank(output lookup, output hit, output miss, output eviction);
+  modport databank(output ecc_corrected, output err_valid, output err);
+  modport source(output snoop, output pull, output err_valid, output err);
+  modport maint(
+      input lookup,
+      input hit,
+      input miss,
+      input eviction,
+      input snoop,
+      input pull,
+      input ecc_corrected,
+      input err_valid,
+      input err
+  );
+endinterface

@@ -1,0 +1,29 @@
+// H2D responses for the CLFlush trackers and CacheFlushed.
+interface iny_h2d_maint_if;
+  import iny_pkg::*;
+
+  logic [1:0] rsp_valid;
+  logic [1:0] rsp_cache_flushed;  // else a CLFlush tracker
+  clf_trk_t rsp_idx[2];
+  go_state_e rsp_go_state[2];
+
+  logic [NumClfTrk-1:0] clf_busy;
+  logic cache_flushed_busy;
+
+  modport h2d(
+      output rsp_valid,
+      output rsp_cache_flushed,
+      output rsp_idx,
+      output rsp_go_state,
+      input clf_busy,
+      input cache_flushed_busy
+  );
+  modport maint(
+      input rsp_valid,
+      input rsp_cache_flushed,
+      input rsp_idx,
+      input rsp_go_state,
+      output clf_busy,
+      output cache_flushed_busy
+  );
+endinterface
