@@ -357,7 +357,7 @@ package iny_pkg;
     logic rd_shared;
     clean_policy_e clean_policy;
     logic [7:0] snoop_data_bound;
-    logic [15:0] timeout_tick;
+    logic [23:0] timeout_tick;
     logic [WrTrkW:0] weak_write_cap;
     logic [NumPorts-1:0][(1<<AxiIdW)-1:0] ordered_mask;
   } csr_ctrl_t;
