@@ -1,0 +1,251 @@
+Inyoite-DCOH microarchitecture
+==============================
+
+Inyoite-DCOH is a CXL.cache device coherence agent. Four AXI4 engine ports read and write host memory through a
+1 MiB, 16-way cache of host lines, and the agent keeps that cache coherent with one host over the CXL.cache D2H and
+H2D channels. Everything runs on one clock (``clk``, 425 MHz on ASAP7) with one synchronous active-low reset
+(``rst_n``). The link layer, its clock crossing, CXL.io and CXL.mem sit outside the block. What is visible at the
+ports is specified in the interface specification; this note describes how the block is built.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - full build
+     - layout build (``INY_CACHE_256K``)
+     - formal build (``INY_FORMAL``)
+   * - cache
+     - 1 MiB, 16 ways, 1024 sets
+     - 256 KiB, 16 ways, 256 sets
+     - 16 sets
+   * - tag banks
+     - 4
+     - 4
+     - 4
+   * - read trackers
+     - 256, 64 per bank
+     - 256
+     - 4, 1 per bank
+   * - write trackers
+     - 64
+     - 64
+     - 4
+   * - snoop trackers
+     - 64
+     - 64
+     - 4
+
+All sizes live in ``iny_pkg`` and are selected by a define, so every unit is written once.
+
+Address mapping
+---------------
+
+A line address is bits [51:6] of the host physical address. The bank is the XOR of the ten two-bit pairs of line
+bits [19:0], so power-of-two strides spread over the four banks. The set index within the bank is the next
+``SetW`` bits above the lowest pair, and the tag is everything above the set index. Because the lowest pair is folded
+into the bank, a line address is rebuilt from bank, set and tag by XOR-ing the bank with the fold of the other bits
+(``line_of`` in the package).
+
+Units
+-----
+
+.. code-block:: text
+
+   AXI p0..p3 -> iny_axi_in x4 --line ops--> iny_tag (4 banks, S0..S3) --data ops--> iny_data (4 banks, SECDED)
+       ^  R/B          |                      |   |   |   \                          |   |   |
+       |               v done/fence            |   |   |    `-- snoop results -> iny_snp   |   `--> snoop data
+       +--- iny_ord <--- completions ----------+   |   `-- alloc/lookup --> iny_wb <-- victim and write data
+       |                                           `-- alloc/lookup/install --> iny_mshr (fill buffer)
+       +<-------------------- return network (read data, installs) --------------------+
+   H2D Req -> iny_snp      H2D Rsp, Data -> iny_h2d_in -> iny_mshr / iny_wb / iny_maint
+   iny_mshr, iny_wb, iny_snp, iny_maint -> iny_d2h_arb -> D2H Req (2 lanes), Rsp, Data
+   APB -> iny_maint (registers, recovery sweep, error log, counters)
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``iny_axi_in``
+     - One per port. Splits bursts into line operations, merges W beats and strobes per line in a 32-line write
+       buffer, classifies each line (read, ownership, weak, strong, flush; full or partial), keeps a 128-line read
+       reorder buffer and returns R and B in order per ID.
+   * - ``iny_tag``
+     - Four bank pipelines: arbitration, tag and state arrays, victim choice, replay buffer, and every coherence
+       decision.
+   * - ``iny_data``
+     - Four banks of data array with SECDED per 64 bits, an in-order operation queue per bank, and the return network
+       to the ports, the write-tracker buffer and the snoop data buffer.
+   * - ``iny_mshr``
+     - 64 read trackers per bank, CQID allocation, same-line CAM, fill buffer and install requests.
+   * - ``iny_wb``
+     - 64 write trackers with a line buffer each: evictions, weak and strong writes, pulls, Bogus.
+   * - ``iny_snp``
+     - 64 snoop trackers, H2D Req credits, snoop operations into the banks, responses and snoop data.
+   * - ``iny_ord``
+     - Completion counting per write burst and the ordered-ID fence per port.
+   * - ``iny_d2h_arb``
+     - Credit counters and output stages for the two-lane D2H Req, D2H Rsp and D2H Data.
+   * - ``iny_h2d_in``
+     - H2D Rsp (two lanes) and H2D Data buffers and credits, CQID demultiplexing and legality checks.
+   * - ``iny_maint``
+     - APB registers, the recovery sweep and link status, error log, interrupt and counters.
+
+Every unit boundary is a SystemVerilog interface with modports (``rtl/if``). Boundaries that have one lane per port
+or per bank carry arrays indexed by port or bank, and each port instance drives only its own lane. RAMs sit behind
+two wrappers, ``iny_sram_1p`` (one port, no mask) and ``iny_rf_1r1w`` (one read and one masked write port). Under
+``INY_ASAP7`` they tile the ASAP7 fakeram and fakeregfile macros; otherwise they are behavioral models that start
+with random contents and return random data for a read that the macro leaves undefined.
+
+Bank pipeline
+-------------
+
+Each bank takes one operation per cycle through four stages.
+
+S0, arbitration
+  Snoops and installs are served round robin ahead of everything else, so each waits at most one cycle for the
+  other. Then come replays, maintenance operations, and the four ports round robin. An operation is not issued when
+  its set matches an operation in S1, S2 or S3 (the set-hazard stall), and another source may go instead. The tag
+  array is two one-port halves by set parity, and S0 issues no tag read to the half that S3 writes in that cycle.
+  Installs and maintenance invalidates do not read tags.
+
+S0 credits
+  An operation is issued only with a data-queue credit in hand. Each bank queue has eight entries, and two are held
+  back for snoops. Credits return when the data bank pops an entry, so S3 never waits on the data array, and a
+  read-modify-write that takes two array cycles slows the issue of new operations instead of stalling S3. An AXI
+  operation is issued only while the free replay entries outnumber the AXI operations already in S1 to S3.
+
+S1, array read
+  The tag row and the state word of the set are read. The line address is looked up in the bank's read trackers, in
+  every write tracker, in the CLFlush trackers and in the replay buffer.
+
+S2, compare
+  The 16-way tag compare, the state of the hit way and the victim (first invalid way, else pseudo-LRU among ways not
+  in P). The tracker lookups return their registered match here. A bank that may need a write tracker asks for one
+  in this stage.
+
+S3, decision
+  One decision and all writes: the state word with a bit mask (state and LRU bits), the tag row only when a way is
+  allocated, tracker allocation, one data operation, a snoop result or a completion. S3 reads the live flags of the
+  tracker it matched. A write tracker that retired while the operation was in S2 or S3 is dropped from the match,
+  and an operation that had parked on it replays at once.
+
+There is no bypass of the arrays. The set-hazard stall is what keeps the S1 read current.
+
+Replay buffer
+-------------
+
+Each bank has 16 replay entries. An AXI operation that cannot finish in S3 (same-line tracker, no tracker free, no
+write tracker granted, every way of the set in P) takes an entry. A parked operation waits on one tracker and wakes
+when that tracker retires. A newer operation to a line with parked operations parks behind them, found by the replay
+CAM, and they wake in order. Operations that wait only for a write tracker may hold at most eight entries, so reads
+that need none keep moving. A replayed operation keeps its entry until it leaves S3.
+
+Trackers and CQIDs
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - CQID
+     - tracker
+   * - 0 to 255
+     - read trackers, bank in bits [7:6], index in bits [5:0]
+   * - 256 to 319
+     - write trackers
+   * - 320 to 323
+     - CLFlush trackers
+   * - 324
+     - CacheFlushed
+
+A CQID stays reserved from its request until its last H2D message or link recovery, so a late message never reaches a
+reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. At most
+one write tracker is allocated per cycle across the four banks, granted in S2 and used in S3. Weak writes hold at
+most ``WEAK_WRITE_CAP`` write trackers so that evictions keep most of them.
+
+Flows
+-----
+
+- A read hit returns the line from the data array to the reorder slot that was reserved at AR accept.
+- A read miss takes a way in state P and a read tracker and sends RdAny (RdShared by register). The victim leaves as
+  DirtyEvict when it is M. Clean victims are dropped silently unless a register selects CleanEvictNoData or
+  CleanEvict. H2D Data and the GO may arrive in either order; the install writes the state from the GO, writes the
+  data array and forwards the line.
+- An ownership write that hits M or E writes the array (read-modify-write when partial) and completes at S3. A hit in
+  S or a miss sends RdOwn or RdOwnNoData. The write data stays in the port write buffer and the install merges it,
+  so the fill buffer has one writer.
+- Weak and strong writes first evict a present line and park on that eviction, then take a write tracker, copy the
+  line and its strobes from the port buffer and send WOWrInvF or WOWrInv, ItoMWr or WrInv.
+
+Snoops
+------
+
+A snoop takes a snoop tracker and waits two cycles (the fixed H2D Rsp apply latency), then enters its bank at snoop
+priority. Every H2D Rsp accepted in the same or an earlier cycle has been applied by then, and the link layer never
+presents a snoop ahead of an earlier GO, so a GO that the host sent before a snoop is always seen by it. S3 answers
+from the first matching row of the snoop table in the interface specification. The response goes out without waiting
+for data or for a pull.
+
+A snoop decision in S3 and the issue of an evict request, or its pull commit, never fall in one cycle for the same
+write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.
+Bogus on pull data is the tracker's data-left flag.
+
+Flow control and deadlock
+-------------------------
+
+- H2D Rsp and H2D Data are always consumed. Applying them only updates tracker state or the fill buffer.
+- Every destination of a data-array read is reserved before the read is issued: the reorder slot at AR accept, the
+  write-tracker buffer at allocation and the snoop data entry with the snoop tracker. A bank output waits only on the
+  return network, where each port, the write-tracker buffer and the snoop buffer take one line per cycle, banks in
+  turn.
+- A snoop waits only on a read tracker whose GO has arrived. That tracker needs only H2D Data, which is always
+  consumed, and an install, which S0 serves within a cycle of any snoop.
+- A write line operation enters a bank only with all its data in the port write buffer.
+
+Recovery
+--------
+
+Reset and link-down share one sequence in ``iny_maint``. The state array is swept to I. The AXI ports open when the
+sweep ends and answer SLVERR until the link is active. The link becomes active at the first rising edge of
+``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the block alone therefore
+needs the link to retrain. APB stays open whenever ``rst_n`` is high.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - per bank, 1 MiB build
+     - wrapper
+   * - data, 576 bits per line
+     - 4096 lines
+     - ``iny_sram_1p``, 16 rows of two fakeram7_256x256 and one fakeram_256x64
+   * - tags, 16 per set in even and odd halves
+     - 2 x 128 sets of 576 bits
+     - ``iny_sram_1p``, three fakeram7_256x256 per half (fakeram7_64x256 in the layout build)
+   * - state and pseudo-LRU
+     - 256 x 63 bits
+     - ``iny_rf_1r1w``, four fakeregfile_64x64 (one in the layout build)
+   * - fill buffer
+     - 64 x 512
+     - ``iny_sram_1p``
+
+Budgets
+-------
+
+- Clock: 2.35 ns. The fakeram read is 0.22 ns clock to output. The 16-way compare, the 64-entry CAMs and SECDED
+  decode each have a register stage of their own.
+- Streaming reads: 256 trackers over 255 cycles of host latency plus about 12 cycles of internal overhead give 0.96
+  lines per cycle with balanced banks. The 92% target leaves at most 23 cycles of overhead.
+- Write trackers: 64 trackers over a write round trip of 200 to 900 ns give at most 0.67 lines per cycle of D2H write
+  data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
+  neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
+  cycle. Both are known issues.
+- Snoops: two cycles of H2D Rsp ordering, at most one cycle behind an install and three behind a set hazard, S1 to S3
+  and the output register come to about 12 cycles against the 16-cycle limit. S3 never stalls, because data-queue
+  credits are taken in S0.

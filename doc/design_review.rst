@@ -1,0 +1,198 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+Each finding below comes with the case that broke the plan, and the plan was
+then changed. The first set (R) came from the review of the whole plan. The
+second set (S) came from a later pass over the fixed plan and settles rules
+that the interface specification states.
+
+Severity is high where data is lost, ownership is duplicated or the block
+can hang, and medium where a message goes out that should not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - R1
+     - One replay entry is free. S0 issues three AXI operations in three
+       cycles, all three miss with no read tracker free, and all three need
+       a replay entry in S3. One is lost or S3 stalls.
+     - high
+     - S0 issues an AXI operation only while free replay entries outnumber
+       the AXI operations in S1 to S3. A replayed operation keeps its entry
+       until it leaves S3.
+     - No test covers this yet.
+   * - R2
+     - A write tracker for line X retires while a read of X is between S1
+       and S3. The read parks on a free tracker and never wakes. If the
+       tracker is reused for another line, a snoop of X forwards that line's
+       data and marks its real data Bogus.
+     - high
+     - CAM hits carried in S2 and S3 drop trackers that retire in flight, S3
+       reads the live tracker flags, and an operation whose tracker retired
+       in the window replays at once.
+     - No test covers this yet.
+   * - R3
+     - GO-E for a RdAny of X, then SnpInv X before the data. The GO waits
+       behind other responses, the snoop sees no GO and answers RspIHitI,
+       and the install then writes E. Two agents can now write X.
+     - high
+     - H2D Rsp is applied within a fixed number of cycles and never waits
+       behind other work. A snoop enters S1 only after every H2D Rsp
+       accepted in its cycle or earlier has been applied.
+     - No test covers this yet.
+   * - R4
+     - A DirtyEvict waits for a D2H Req credit. A snoop takes its data with
+       RspIFwdM, and the DirtyEvict then goes out for a line the device no
+       longer holds.
+     - medium
+     - A snoop that finds an evict not yet issued cancels it, and the
+       tracker retires without a message. Issue and the snoop decision for
+       one tracker never fall in one cycle.
+     - No test covers this yet.
+   * - R5
+     - A partial write misses and its RdOwn is outstanding. The whole-cache
+       flush sweeps past the set, finds no busy write tracker and sends
+       CacheFlushed. GO-M then installs M after the host cleared its snoop
+       filter. Replays also allocated during the flush.
+     - high
+     - The flush stops all allocation, replays included, waits for every
+       read, write and CLFlush tracker, then sweeps, waits for its evicts
+       and only then sends CacheFlushed.
+     - No test covers this yet.
+   * - R6
+     - A read times out, its SLVERR leaves and its reorder slot is reused.
+       The late fill lands in the reused slot and the new read returns the
+       wrong line with OKAY. Operations parked on the tracker hang. A
+       timed-out weak write releases the ordered-ID fence and its late data
+       goes out after the descriptor.
+     - high
+     - A timed-out tracker is orphaned. Its late install forwards nothing,
+       parked operations complete with SLVERR, its CQID stays reserved, and
+       a timed-out weak write keeps the fence until its CQID is freed.
+     - No test covers this yet.
+   * - R7
+     - link_up falls and the sweep starts. link_up rises mid-sweep, credits
+       return and an ownership write installs M in a set not yet swept,
+       which the sweep then clears. Queued D2H requests leave after link-up
+       with freed CQIDs. A reset of the block alone with link_up high
+       returns credits twice.
+     - high
+     - Reset and link-down share one recovery: empty the D2H queues, abort
+       every tracker, sweep, and return credits and open the ports only with
+       link_up high after a rising edge seen after the sweep began.
+     - No test covers this yet.
+   * - R8
+     - The mixed load needs about 1.5 D2H requests and 1.9 H2D responses per
+       cycle. One message per cycle caps both data directions near 0.55
+       lines per cycle.
+     - high
+     - D2H Req and H2D Rsp have two lanes, with up to two credits returned
+       per cycle.
+     - No test covers this yet.
+   * - R9
+     - 64 write trackers at 200 to 900 ns host latency carry at most 0.67
+       lines per cycle of write data (0.26 at the mean) against the 0.8
+       target. The plan met it only with a shorter host write latency than
+       the requirements give.
+     - high
+     - None in the design. The harness keeps the required latencies, the
+       D2H half of the mixed target is a known issue with this bound, and a
+       sweep of the host write latency shows where the block itself limits.
+     - No test covers this yet.
+   * - R10
+     - One single-port tag array per bank sees about 0.6 to 0.75 reads and
+       0.2 allocation writes per cycle, near its limit once stalls and
+       replays are added.
+     - high
+     - Each bank's tag array is split into even and odd halves. An
+       allocation write blocks reads of its own half only, and installs read
+       no tags.
+     - No test covers this yet.
+   * - R11
+     - A hit burst delivers from four banks to one reorder buffer in one
+       cycle, four banks evict into the write-tracker buffer at once, and
+       H2D Data and ownership data both write one fill buffer. Each buffer
+       has one write port.
+     - high
+     - Bank outputs wait on a return network that gives each port one line
+       per cycle. Write trackers are allocated at most one per cycle.
+       Ownership data stays in the port write buffer until the install.
+     - No test covers this yet.
+   * - R12
+     - The 256 KiB layout build keeps full-size trackers and comes to about
+       130,000 cells, past what routes in the memory of one machine.
+     - high
+     - Synthesis measures the cell count. Past the limit, layout runs unit
+       by unit at full tracker size from one config and SDC, and tracker
+       fields that no CAM searches live in register files.
+     - No test covers this yet.
+   * - R13
+     - With installs at fixed top priority, a snoop with no fill pending can
+       wait behind a run of installs, so the 16-cycle snoop bound cannot
+       hold.
+     - medium
+     - Snoops and installs take turns ahead of all other work, so a snoop
+       waits at most one cycle for an install.
+     - No test covers this yet.
+   * - S1
+     - The host sends GO-E and then a snoop for the same line, and the link
+       layer presents the snoop before the GO. No internal rule can help,
+       because the GO has not reached the block.
+     - high
+     - The link layer must present an H2D Req only after every H2D Rsp sent
+       before it has been accepted. The interface specification states this
+       as a port rule.
+     - No test covers this yet.
+   * - S2
+     - A read times out and is answered SLVERR. The late GO-M is then
+       dropped as useless, and the only current copy of the line is lost.
+       With RdOwnNoData, the host gives ownership with no data to install.
+     - high
+     - A late GO and its data are installed in the GO state as usual. Only
+       the AXI response is suppressed. The write data of RdOwn and
+       RdOwnNoData is kept until the GO and merged in then.
+     - No test covers this yet.
+   * - S3
+     - A write waits at the ordered-ID fence behind a weak write that has
+       timed out and never gets its ExtCmp, so the port hangs. A whole-cache
+       flush that waits for the same orphaned tracker never ends and holds
+       every AXI port.
+     - high
+     - The held write completes with SLVERR without being issued. The flush
+       ends with FLUSH_STATUS.ERROR, sends no CacheFlushed and releases AXI
+       traffic.
+     - No test covers this yet.
+   * - S4
+     - After a reset with link_up held high, the ports stay closed until a
+       link edge that may never come, so engines hang and tests of the first
+       cycle after reset cannot run.
+     - medium
+     - Recovery ends with the sweep. AXI ports then open and answer SLVERR
+       until the link is active. Only H2D credits and coherent traffic wait
+       for the link_up rising edge, and APB is open whenever rst_n is high.
+     - No test covers this yet.
+   * - S5
+     - Weak writes take all 64 write trackers and all 16 replay entries of a
+       bank. A read miss then cannot park, and its victim cannot get a write
+       tracker for the DirtyEvict, so nothing moves until ExtCmp arrives.
+     - high
+     - Weak writes hold at most WEAK_WRITE_CAP write trackers, and
+       operations waiting for a write tracker use at most 8 of a bank's 16
+       replay entries.
+     - No test covers this yet.
+   * - S6
+     - The data-array queue of a bank is full when an operation reaches S3.
+       S3 stalls, a snoop behind it misses its latency bound, and an install
+       behind it cannot free the fill the queue is waiting on.
+     - high
+     - A queue entry is reserved when the operation is issued into the
+       pipeline, with entries held back for snoops, so S3 never waits.
+     - No test covers this yet.
