@@ -85,6 +85,19 @@ package iny_pkg;
   typedef logic [BurstLinesW-1:0] burst_lines_t;
   typedef logic [PlruW-1:0] plru_t;
 
+  // SOURCE LANES OF THE SHARED INTERFACES
+  localparam int unsigned ReqSrcWb = NumBanks;  // D2H Req sources: banks 0..3, write trackers, maintenance
+  localparam int unsigned ReqSrcMaint = NumBanks + 1;
+  localparam int unsigned NumReqSrc = NumBanks + 2;
+  localparam int unsigned CmplSrcWb = NumBanks;  // completions: banks 0..3, two write-tracker lanes, maintenance
+  localparam int unsigned CmplSrcMaint = NumBanks + 2;
+  localparam int unsigned NumCmplSrc = NumBanks + 3;
+  localparam int unsigned ErrSrcData = 0;
+  localparam int unsigned ErrSrcH2d = 1;
+  localparam int unsigned ErrSrcMshr = 2;
+  localparam int unsigned ErrSrcWb = 3;
+  localparam int unsigned NumErrSrc = 4;
+
   // CQID MAP
   localparam int unsigned CqidWrBase = 256;
   localparam int unsigned CqidClfBase = 320;

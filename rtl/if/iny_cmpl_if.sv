@@ -1,10 +1,7 @@
 // Line-operation completions into the write ordering unit.
 interface iny_cmpl_if;
   import iny_pkg::*;
-
-  localparam int unsigned CmplSrcWb = NumBanks;  // two lanes
-  localparam int unsigned CmplSrcMaint = NumBanks + 2;
-  localparam int unsigned NumCmplSrc = NumBanks + 3;
+  // two lanes
 
   logic [NumCmplSrc-1:0] valid;
   completion_t cmpl[NumCmplSrc];

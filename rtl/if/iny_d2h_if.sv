@@ -2,10 +2,6 @@
 interface iny_d2h_if;
   import iny_pkg::*;
 
-  localparam int unsigned ReqSrcWb = NumBanks;
-  localparam int unsigned ReqSrcMaint = NumBanks + 1;
-  localparam int unsigned NumReqSrc = NumBanks + 2;
-
   // requests: read trackers per bank, write trackers, maintenance
   logic [NumReqSrc-1:0] req_valid;
   logic [NumReqSrc-1:0] req_ready;  // taken into the output stage: issued

@@ -2,12 +2,6 @@
 interface iny_event_if;
   import iny_pkg::*;
 
-  localparam int unsigned ErrSrcData = 0;
-  localparam int unsigned ErrSrcH2d = 1;
-  localparam int unsigned ErrSrcMshr = 2;
-  localparam int unsigned ErrSrcWb = 3;
-  localparam int unsigned NumErrSrc = 4;
-
   // performance pulses
   logic [NumBanks-1:0] lookup;
   logic [NumBanks-1:0] hit;
