@@ -1,0 +1,378 @@
+// APB registers, recovery sweep and link status, error log, interrupt and performance counters.
+module iny_maint
+  import iny_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+           iny_csr_if.maint              csr,
+           iny_maint_if.maint            maint,
+           iny_h2d_maint_if.maint        h2d_maint,
+           iny_d2h_if.maint              d2h,
+           iny_cmpl_if.source            cmpl,
+           iny_event_if.maint            events,
+    input  logic                         link_up,
+    input  logic                         apb_psel,
+    input  logic                         apb_penable,
+    input  logic                         apb_pwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  [11:0] apb_paddr,    // registers are word aligned, bits [1:0] are ignored
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  [31:0] apb_pwdata,
+    input  logic                  [ 3:0] apb_pstrb,
+    output logic                  [31:0] apb_prdata,
+    output logic                         apb_pready,
+    output logic                         apb_pslverr,
+    output logic                         irq
+);
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegCtrl = 12'h000;
+  localparam logic [11:0] RegSnoopDataBound = 12'h004;
+  localparam logic [11:0] RegTimeoutTick = 12'h008;
+  localparam logic [11:0] RegWeakWriteCap = 12'h00C;
+  localparam logic [11:0] RegOrderedId0 = 12'h010;
+  localparam logic [11:0] RegFlushCtrl = 12'h020;
+  localparam logic [11:0] RegFlushStatus = 12'h024;
+  localparam logic [11:0] RegPerfCtrl = 12'h028;
+  localparam logic [11:0] RegStatus = 12'h030;
+  localparam logic [11:0] RegErrFirstClass = 12'h040;
+  localparam logic [11:0] RegErrFirstAddrLo = 12'h044;
+  localparam logic [11:0] RegErrFirstAddrHi = 12'h048;
+  localparam logic [11:0] RegIrqStatus = 12'h050;
+  localparam logic [11:0] RegIrqEnable = 12'h054;
+  localparam logic [11:0] RegErrCount0 = 12'h080;
+  localparam logic [11:0] RegPerfLookups = 12'h0C0;
+
+  localparam int unsigned NumPerf = 6;
+  localparam int unsigned SweepW = SetW + 1;
+
+  typedef enum logic [1:0] {
+    RECOVER_SWEEP,
+    RECOVER_WAIT_LINK,
+    RECOVER_ACTIVE
+  } recover_state_e;
+
+  // APB ACCESS
+  logic access;
+  logic write_access;
+  logic [11:0] word_addr;
+  logic [31:0] byte_mask;
+
+  assign access = apb_psel && apb_penable && rst_n;
+  assign write_access = access && apb_pwrite;
+  assign word_addr = {apb_paddr[11:2], 2'b00};
+  assign apb_pready = access;
+  assign apb_pslverr = 1'b0;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      byte_mask[lane*8+:8] = {8{apb_pstrb[lane]}};
+    end
+  end
+
+  function automatic logic [31:0] merge_write(logic [31:0] old_value);
+    return (old_value & ~byte_mask) | (apb_pwdata & byte_mask);
+  endfunction
+
+  // CONTROL REGISTERS
+  logic alloc_enable;
+  logic rd_shared;
+  logic [1:0] clean_victim;
+  logic [7:0] snoop_data_bound;
+  logic [23:0] timeout_tick;
+  logic [6:0] weak_write_cap;
+  logic [NumPorts-1:0][15:0] ordered_id;
+  logic [NumErrClasses-1:0] irq_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_enable <= 1'b1;
+      rd_shared <= 1'b0;
+      clean_victim <= 2'd0;
+      snoop_data_bound <= 8'd4;
+      timeout_tick <= '0;
+      weak_write_cap <= 7'd32;
+      ordered_id <= '0;
+      irq_enable <= '0;
+    end else if (write_access) begin
+      unique case (word_addr)
+        RegCtrl:
+        {clean_victim, rd_shared, alloc_enable} <= 4'(merge_write({28'd0, clean_victim, rd_shared, alloc_enable}));
+        RegSnoopDataBound: snoop_data_bound <= 8'(merge_write({24'd0, snoop_data_bound}));
+        RegTimeoutTick: timeout_tick <= 24'(merge_write({8'd0, timeout_tick}));
+        RegWeakWriteCap: weak_write_cap <= 7'(merge_write({25'd0, weak_write_cap}));
+        RegOrderedId0, RegOrderedId0 + 12'h4, RegOrderedId0 + 12'h8, RegOrderedId0 + 12'hC: begin
+          ordered_id[word_addr[3:2]] <= 16'(merge_write({16'd0, ordered_id[word_addr[3:2]]}));
+        end
+        RegIrqEnable: irq_enable <= NumErrClasses'(merge_write(32'(irq_enable)));
+        default: ;
+      endcase
+    end
+  end
+
+  // Reserved and out-of-range settings map to the behaviour the register table gives them.
+  always_comb begin
+    csr.ctrl = '0;
+    csr.ctrl.alloc_enable = alloc_enable;
+    csr.ctrl.rd_shared = rd_shared;
+    csr.ctrl.clean_policy = (clean_victim == 2'd3) ? CLEAN_SILENT : clean_policy_e'(clean_victim);
+    csr.ctrl.snoop_data_bound = (snoop_data_bound == '0) ? 8'd1 : snoop_data_bound;
+    csr.ctrl.timeout_tick = timeout_tick;
+    if (weak_write_cap == '0) begin
+      csr.ctrl.weak_write_cap = (WrTrkW + 1)'(1);
+    end else if (weak_write_cap > 7'(NumWrTrk)) begin
+      csr.ctrl.weak_write_cap = (WrTrkW + 1)'(NumWrTrk);
+    end else begin
+      csr.ctrl.weak_write_cap = (WrTrkW + 1)'(weak_write_cap);
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      csr.ctrl.ordered_mask[port] = ordered_id[port];
+    end
+  end
+
+  // RECOVERY AND LINK
+  recover_state_e recover_state;
+  logic link_up_q;
+  logic link_edge_seen;
+  logic [NumBanks-1:0][SweepW-1:0] sweep_set;
+  logic [NumBanks-1:0] bank_swept;
+  logic sweep_done;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_swept[bank] = sweep_set[bank][SetW];
+    end
+  end
+  assign sweep_done = &bank_swept;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_sweep
+    assign maint.op_valid[bank] = (recover_state == RECOVER_SWEEP) && !bank_swept[bank];
+    assign maint.op[bank] = '{kind: MOP_INVALIDATE, set: sweep_set[bank][SetW-1:0]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recover_state <= RECOVER_SWEEP;
+      link_up_q <= 1'b0;
+      link_edge_seen <= 1'b0;
+      sweep_set <= '0;
+    end else begin
+      link_up_q <= link_up;
+
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (maint.op_valid[bank] && maint.op_ready[bank]) begin
+          sweep_set[bank] <= sweep_set[bank] + 1'b1;
+        end
+      end
+
+      unique case (recover_state)
+        RECOVER_SWEEP: begin
+          if (link_up && !link_up_q) link_edge_seen <= 1'b1;
+          if (sweep_done) begin
+            recover_state <= (link_edge_seen || (link_up && !link_up_q)) ? RECOVER_ACTIVE : RECOVER_WAIT_LINK;
+          end
+        end
+        RECOVER_WAIT_LINK: begin
+          if (link_up && !link_up_q) recover_state <= RECOVER_ACTIVE;
+        end
+        RECOVER_ACTIVE: begin
+          // Link-down restarts the sweep and waits for the next rising edge.
+          if (!link_up) begin
+            recover_state <= RECOVER_SWEEP;
+            link_edge_seen <= 1'b0;
+            sweep_set <= '0;
+          end
+        end
+        default: recover_state <= RECOVER_SWEEP;
+      endcase
+    end
+  end
+
+  assign csr.ports_open  = (recover_state != RECOVER_SWEEP);
+  assign csr.link_active = (recover_state == RECOVER_ACTIVE);
+  assign csr.flush_hold  = 1'b0;
+
+  // ERROR LOG
+  logic [NumErrClasses-1:0] class_hit;
+  logic [NumErrClasses-1:0][2:0] class_events;
+  logic first_pick_valid;
+  err_event_t first_pick;
+  logic first_valid;
+  err_event_t first_error;
+  logic [NumErrClasses-1:0][31:0] err_count;
+  logic [NumErrClasses-1:0] irq_status;
+  logic err_write;
+
+  always_comb begin
+    class_hit = '0;
+    class_events = '0;
+    first_pick_valid = 1'b0;
+    first_pick = '0;
+    class_events[ERR_ECC_CORRECTED] = 3'($countones(events.ecc_corrected));
+    if (events.ecc_corrected != '0) class_hit[ERR_ECC_CORRECTED] = 1'b1;
+    for (int source = 0; source < NumErrSrc; source++) begin
+      if (events.err_valid[source]) begin
+        class_hit[events.err[source].err_class] = 1'b1;
+        class_events[events.err[source].err_class] = class_events[events.err[source].err_class] + 1'b1;
+        if (events.err[source].err_class != ERR_ECC_CORRECTED &&
+            (!first_pick_valid || events.err[source].err_class < first_pick.err_class)) begin
+          first_pick_valid = 1'b1;
+          first_pick = events.err[source];
+        end
+      end
+    end
+  end
+
+  assign err_write = write_access && (apb_pstrb != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+      first_error <= '0;
+      err_count   <= '0;
+      irq_status  <= '0;
+    end else begin
+      if (write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31]) begin
+        first_valid <= 1'b0;
+      end else if (!first_valid && first_pick_valid) begin
+        first_valid <= 1'b1;
+        first_error <= first_pick;
+      end
+
+      for (int class_index = 0; class_index < NumErrClasses; class_index++) begin
+        if (err_write && word_addr == RegErrCount0 + 12'(4 * class_index)) begin
+          err_count[class_index] <= '0;
+        end else if (class_events[class_index] != '0) begin
+          err_count[class_index] <= (err_count[class_index] > ~32'(class_events[class_index])) ?
+              '1 : err_count[class_index] + 32'(class_events[class_index]);
+        end
+      end
+
+      // An event in the same cycle as a clearing write keeps its bit set.
+      if (write_access && word_addr == RegIrqStatus) begin
+        irq_status <= (irq_status & ~NumErrClasses'(apb_pwdata & byte_mask)) | class_hit;
+      end else begin
+        irq_status <= irq_status | class_hit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(irq_status & irq_enable);
+    end
+  end
+
+  // PERFORMANCE COUNTERS
+  logic [NumPerf-1:0][31:0] perf_count;
+  logic [NumPerf-1:0][2:0] perf_step;
+  logic perf_clear;
+
+  assign perf_step[0] = 3'($countones(events.lookup));
+  assign perf_step[1] = 3'($countones(events.hit));
+  assign perf_step[2] = 3'($countones(events.miss));
+  assign perf_step[3] = 3'(events.snoop);
+  assign perf_step[4] = 3'($countones(events.eviction));
+  assign perf_step[5] = 3'(events.pull);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perf_clear <= 1'b0;
+      perf_count <= '0;
+    end else begin
+      perf_clear <= write_access && word_addr == RegPerfCtrl && apb_pstrb[0] && apb_pwdata[0];
+      for (int counter = 0; counter < NumPerf; counter++) begin
+        perf_count[counter] <= perf_clear ? '0 : perf_count[counter] + 32'(perf_step[counter]);
+      end
+    end
+  end
+
+  // WHOLE-CACHE FLUSH
+  // The flush sequence is not built in this release: a start ends at once with the error status.
+  logic flush_done;
+  logic flush_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_done  <= 1'b0;
+      flush_error <= 1'b0;
+    end else if (write_access && word_addr == RegFlushCtrl && apb_pstrb[0] && apb_pwdata[0]) begin
+      flush_done  <= 1'b1;
+      flush_error <= 1'b1;
+    end
+  end
+
+  // READ DATA
+  always_comb begin
+    apb_prdata = '0;
+    unique case (word_addr)
+      RegCtrl: apb_prdata = {28'd0, clean_victim, rd_shared, alloc_enable};
+      RegSnoopDataBound: apb_prdata = {24'd0, snoop_data_bound};
+      RegTimeoutTick: apb_prdata = {8'd0, timeout_tick};
+      RegWeakWriteCap: apb_prdata = {25'd0, weak_write_cap};
+      RegOrderedId0, RegOrderedId0 + 12'h4, RegOrderedId0 + 12'h8, RegOrderedId0 + 12'hC: begin
+        apb_prdata = {16'd0, ordered_id[word_addr[3:2]]};
+      end
+      RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, 1'b0};
+      RegStatus: apb_prdata = {29'd0, link_up_q, csr.link_active, !csr.ports_open};
+      RegErrFirstClass: begin
+        apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, 1'b0, 4'd0, 4'(first_error.err_class)};
+      end
+      RegErrFirstAddrLo: apb_prdata = {first_error.line[25:0], 6'd0};
+      RegErrFirstAddrHi: apb_prdata = {12'd0, first_error.line[LineAddrW-1:26]};
+      RegIrqStatus: apb_prdata = 32'(irq_status);
+      RegIrqEnable: apb_prdata = 32'(irq_enable);
+      default: begin
+        if (word_addr >= RegErrCount0 && word_addr < RegErrCount0 + 12'(4 * NumErrClasses)) begin
+          apb_prdata = err_count[word_addr[5:2]];
+        end else if (word_addr >= RegPerfLookups && word_addr < RegPerfLookups + 12'(4 * NumPerf)) begin
+          apb_prdata = perf_count[word_addr[4:2]];
+        end
+      end
+    endcase
+  end
+
+  // CLFLUSH AND CACHEFLUSHED TRACKERS
+  // Not built in this release: no tracker is ever busy and nothing is requested or completed.
+  assign maint.match_valid = '0;
+  assign maint.match_idx = '{default: '0};
+  assign maint.clf_busy = '0;
+  assign maint.clf_retiring = '0;
+  assign maint.clf_free_valid = '0;
+  assign maint.clf_free_idx = '0;
+  assign h2d_maint.clf_busy = '0;
+  assign h2d_maint.cache_flushed_busy = 1'b0;
+  assign d2h.req_valid[ReqSrcMaint] = 1'b0;
+  assign d2h.req[ReqSrcMaint] = '0;
+  assign cmpl.valid[CmplSrcMaint] = 1'b0;
+  assign cmpl.cmpl[CmplSrcMaint] = '0;
+
+  // Lookups, allocations and answers for the trackers above have no receiver until they are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_clflush;
+  always_comb begin
+    unused_clflush = ^{
+      maint.lookup_valid,
+      maint.clf_alloc_valid,
+      maint.bank_idle,
+      h2d_maint.rsp_valid,
+      h2d_maint.rsp_cache_flushed,
+      d2h.req_ready[ReqSrcMaint]
+    };
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      unused_clflush ^= ^{
+        maint.lookup_line[bank],
+        maint.clf_alloc_line[bank],
+        maint.clf_alloc_port[bank],
+        maint.clf_alloc_burst[bank]
+      };
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      unused_clflush ^= ^{h2d_maint.rsp_idx[lane], h2d_maint.rsp_go_state[lane]};
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
