@@ -1,0 +1,163 @@
+// Assertions for the write trackers.
+module iny_wb_chk
+  import iny_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     link_active,
+    input logic      [NumBanks-1:0] alloc_valid,
+    input logic      [NumBanks-1:0] alloc_gnt,
+    input wr_trk_t                  alloc_idx,
+    input logic      [NumBanks-1:0] snoop_valid,
+    input wr_trk_t                  snoop_idx      [NumBanks],
+    input logic      [NumBanks-1:0] snoop_take_data,
+    input logic      [NumWrTrk-1:0] busy,
+    input logic      [NumWrTrk-1:0] retiring,
+    input logic      [NumWrTrk-1:0] issue_take,
+    input logic      [NumWrTrk-1:0] pull_take,
+    input logic                     rd_bogus_q,
+    input logic      [         1:0] rsp_valid,
+    input wr_trk_t                  rsp_idx        [       2],
+    input logic                     buf_valid,
+    input wr_trk_t                  buf_idx,
+    input logic                     req_valid,
+    input d2h_req_t                 req,
+    input logic                     req_ready,
+    input logic                     wr_data_valid,
+    input d2h_data_t                wr_data,
+    input logic                     wr_data_ready,
+    input logic      [         1:0] cmpl_valid,
+    input logic      [         1:0] err_drop
+);
+
+  // SHADOW STATE
+  logic [NumWrTrk-1:0] named;
+  logic [NumWrTrk-1:0] commit;
+  logic [NumWrTrk-1:0] taken_shadow;
+  logic [NumWrTrk-1:0] retired_shadow;
+  logic                expect_bogus;
+
+  always_comb begin
+    named = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (snoop_valid[b]) named[snoop_idx[b]] = 1'b1;
+    end
+  end
+
+  assign commit = pull_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_shadow   <= '0;
+      retired_shadow <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (snoop_valid[b] && snoop_take_data[b]) taken_shadow[snoop_idx[b]] <= 1'b1;
+      end
+      retired_shadow <= retired_shadow | retiring;
+      if (alloc_valid != '0) begin
+        taken_shadow[alloc_idx]   <= 1'b0;
+        retired_shadow[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_bogus <= (commit & taken_shadow) != '0;
+  end
+
+  // ALLOCATION
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_valid));
+
+  a_alloc_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid & ~alloc_gnt) == '0);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid != '0) |-> !busy[alloc_idx]);
+
+  // SNOOP INTERPLAY
+  a_no_issue_under_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_take & named) == '0);
+
+  a_no_commit_under_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit & named) == '0);
+
+  a_snoop_names_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (named & ~busy) == '0);
+
+  a_bogus_is_data_left :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit != '0) |=> (rd_bogus_q == expect_bogus));
+
+  // TRACKER LIFE
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (retiring & retired_shadow) == '0);
+
+  a_retire_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (retiring & ~busy) == '0);
+
+  a_buffer_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) buf_valid |-> busy[buf_idx]);
+
+  a_rsp_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[0] |-> busy[rsp_idx[0]]);
+
+  a_rsp_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[1] |-> (rsp_valid[0] && busy[rsp_idx[1]]));
+
+  a_retire_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      retiring[NumWrTrk/2-1:0]
+  ) && $onehot0(
+      retiring[NumWrTrk-1:NumWrTrk/2]
+  ));
+
+  a_cmpl_follows_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmpl_valid != '0) |-> ($past(retiring) != '0));
+
+  a_err_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) err_drop == '0);
+
+  // HANDSHAKES
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && !req_ready && link_active) |=>
+                   (!link_active || (req_valid && $stable(
+      req
+  ))));
+
+  a_wr_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_data_valid && !wr_data_ready && link_active) |=>
+                   (!link_active || (wr_data_valid && $stable(
+      wr_data
+  ))));
+
+endmodule
+
+bind iny_wb iny_wb_chk u_wb_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .link_active    (csr.link_active),
+    .alloc_valid    (wt.alloc_valid),
+    .alloc_gnt      (gnt_q),
+    .alloc_idx      (gnt_idx_q),
+    .snoop_valid    (wt.snoop_valid),
+    .snoop_idx      (wt.snoop_idx),
+    .snoop_take_data(wt.snoop_take_data),
+    .busy           (busy),
+    .retiring       (retire),
+    .issue_take     (issue_take),
+    .pull_take      (pull_take),
+    .rd_bogus_q     (u_issue.rd_bogus_q),
+    .rsp_valid      (h2d_wt.rsp_valid),
+    .rsp_idx        (h2d_wt.rsp_idx),
+    .buf_valid      (wtbuf.valid),
+    .buf_idx        (wtbuf.idx),
+    .req_valid      (d2h.req_valid[NumBanks]),
+    .req            (d2h.req[NumBanks]),
+    .req_ready      (d2h.req_ready[NumBanks]),
+    .wr_data_valid  (d2h.wr_data_valid),
+    .wr_data        (d2h.wr_data),
+    .wr_data_ready  (d2h.wr_data_ready),
+    .cmpl_valid     (cmpl_valid_q),
+    .err_drop       ({rsp_apply[1] && answer1.log && !err_room_rsp, rsp_apply[0] && answer0.log && !err_room_rsp})
+);

@@ -1,0 +1,372 @@
+// Snoop trackers: H2D Req credits, snoop operations into the banks, responses and snoop data.
+module iny_snp
+  import iny_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          iny_snp_if.snp        snp,
+          iny_linebuf_if.buffer snpbuf,
+          iny_d2h_if.snp        d2h,
+          iny_csr_if.unit       csr,
+          iny_event_if.source   events,
+
+    // H2D Req
+    input  logic        h2d_req_valid,
+    input  h2d_req_op_e h2d_req_opcode,
+    input  uqid_t       h2d_req_uqid,
+    input  line_addr_t  h2d_req_addr,
+    output logic        h2d_req_ready,
+    output logic        h2d_req_credit_return
+);
+
+  localparam int unsigned DelayStages = H2dRspApplyLatency - 1;
+  localparam int unsigned CreditW = $clog2(NumSnpTrk + 1) + 1;
+  localparam int unsigned OutDepth = 4;  // one read in flight plus two cycles to the first pop, and one spare
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned BufW = LineBits + 1;
+
+  typedef logic [NumSnpTrk-1:0] trk_vec_t;
+
+  typedef struct packed {
+    logic     valid;
+    snp_trk_t snp_trk;
+    bank_t    bank;
+  } delay_t;
+
+  typedef struct packed {
+    snp_trk_t  snp_trk;
+    d2h_data_t line;
+  } out_line_t;
+
+  if (H2dRspApplyLatency < 2) begin : g_bad_latency
+    $error("iny_snp expects H2dRspApplyLatency of at least 2");
+  end
+
+  function automatic snp_trk_t onehot_index(trk_vec_t onehot);
+    snp_trk_t index;
+    index = '0;
+    for (int i = 0; i < NumSnpTrk; i++) begin
+      if (onehot[i]) index = index | snp_trk_t'(i);
+    end
+    return index;
+  endfunction
+
+  // TRACKER STATE
+  trk_vec_t    busy;
+  trk_vec_t    rsp_pending;  // result in, response not yet loaded for D2H
+  trk_vec_t    rsp_done;  // response transferred
+  trk_vec_t    data_wait;  // array data owed on D2H Data
+  trk_vec_t    has_data;  // array data in the buffer
+  trk_vec_t    data_read;  // array data read towards D2H Data
+  trk_vec_t    poison;
+  h2d_req_op_e opcode                                                     [NumSnpTrk];
+  line_addr_t  line                                                       [NumSnpTrk];
+  uqid_t       uqid                                                       [NumSnpTrk];
+  d2h_rsp_op_e rsp_op                                                     [NumSnpTrk];
+
+  logic        link_active;
+  logic        fifo_rst_n;
+  trk_vec_t    free_vec;
+  logic        free_any;
+  snp_trk_t    free_idx;
+  logic        accept;
+  logic        accept_legal;
+  trk_vec_t    retire;
+  trk_vec_t    rsp_load;
+  trk_vec_t    rsp_xfer;
+  trk_vec_t    data_load;
+  trk_vec_t    data_xfer;
+
+  assign link_active = csr.link_active;
+  assign fifo_rst_n  = rst_n && link_active;
+
+  // ACCEPT
+  always_comb begin
+    free_vec = ~busy;
+    free_any = (free_vec != '0);
+    free_idx = '0;
+    for (int i = NumSnpTrk - 1; i >= 0; i--) begin
+      if (free_vec[i]) free_idx = snp_trk_t'(i);
+    end
+  end
+
+  assign h2d_req_ready = link_active && free_any;
+  assign accept = h2d_req_valid && h2d_req_ready;
+  assign accept_legal = accept && (h2d_req_opcode inside {SNP_DATA, SNP_INV, SNP_CUR});
+
+  always_ff @(posedge clk) begin
+    if (accept_legal) begin
+      opcode[free_idx] <= h2d_req_opcode;
+      line[free_idx]   <= h2d_req_addr;
+      uqid[free_idx]   <= h2d_req_uqid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.snoop <= 1'b0;
+    end else begin
+      events.snoop <= accept_legal;
+    end
+  end
+
+  // APPLY DELAY
+  // A snoop reaches its bank queue no earlier than the H2D Rsp messages accepted with it are applied.
+  delay_t delay[DelayStages];
+
+  always_ff @(posedge clk) begin
+    if (!fifo_rst_n) begin
+      for (int s = 0; s < DelayStages; s++) delay[s] <= '0;
+    end else begin
+      delay[0] <= '{accept_legal, free_idx, bank_of(h2d_req_addr)};
+      for (int s = 1; s < DelayStages; s++) delay[s] <= delay[s-1];
+    end
+  end
+
+  // BANK QUEUES
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    snp_trk_t head;
+    logic     not_empty;
+    logic     pop;
+
+    assign pop = snp.op_valid[b] && snp.op_ready[b];
+
+    iny_fifo #(
+        .Depth(NumSnpTrk),
+        .Width(SnpTrkW)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (fifo_rst_n),
+        .push     (delay[DelayStages-1].valid && (delay[DelayStages-1].bank == bank_t'(b))),
+        .push_data(delay[DelayStages-1].snp_trk),
+        .pop      (pop),
+        .head     (head),
+        .not_empty(not_empty),
+        // Each queue holds at most the snoop trackers, so it cannot overflow.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .full     (),
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign snp.op_valid[b] = not_empty && link_active;
+    assign snp.op[b] = '{head, opcode[head], line[head]};
+  end
+
+  // RESPONSE OUTPUT
+  trk_vec_t rsp_gnt;
+  logic     rsp_any;
+  logic     rsp_load_any;
+  snp_trk_t rsp_gnt_idx;
+  snp_trk_t rsp_idx_q;
+
+  assign rsp_any = (rsp_pending != '0);
+  assign rsp_load_any = link_active && rsp_any && (!d2h.rsp_valid || d2h.rsp_ready);
+  assign rsp_gnt_idx = onehot_index(rsp_gnt);
+  assign rsp_load = rsp_load_any ? rsp_gnt : '0;
+
+  iny_rr_arb #(
+      .Width(NumSnpTrk)
+  ) u_rsp_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(rsp_pending),
+      .advance(rsp_load_any),
+      .grant  (rsp_gnt)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!fifo_rst_n) begin
+      d2h.rsp_valid <= 1'b0;
+    end else if (rsp_load_any) begin
+      d2h.rsp_valid <= 1'b1;
+    end else if (d2h.rsp_ready) begin
+      d2h.rsp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_load_any) begin
+      d2h.rsp.opcode <= rsp_op[rsp_gnt_idx];
+      d2h.rsp.uqid   <= uqid[rsp_gnt_idx];
+      rsp_idx_q      <= rsp_gnt_idx;
+    end
+  end
+
+  always_comb begin
+    rsp_xfer = '0;
+    if (d2h.rsp_valid && d2h.rsp_ready) rsp_xfer[rsp_idx_q] = 1'b1;
+  end
+
+  // SNOOP DATA
+  // Buffer writes from the data banks cannot wait, so a read goes only in a cycle without one.
+  trk_vec_t                  data_ready;
+  trk_vec_t                  data_gnt;
+  logic                      room;
+  logic                      read;
+  snp_trk_t                  read_idx;
+  logic                      rd_valid_q;
+  snp_trk_t                  rd_idx_q;
+  logic      [OutCountW-1:0] out_count;
+  logic      [     BufW-1:0] buf_rd_data;
+  out_line_t                 out_line;
+  out_line_t                 out_head;
+  logic                      out_not_empty;
+  logic                      out_pop;
+  logic                      buf_write;
+
+  assign buf_write = snpbuf.valid && busy[snpbuf.idx];
+  assign data_ready = data_wait & has_data & ~data_read;
+  assign room = ((out_count + OutCountW'(rd_valid_q)) < OutCountW'(OutDepth));
+  assign read = link_active && room && !snpbuf.valid && (data_ready != '0);
+  assign read_idx = onehot_index(data_gnt);
+  assign data_load = read ? data_gnt : '0;
+
+  iny_rr_arb #(
+      .Width(NumSnpTrk)
+  ) u_data_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(data_ready),
+      .advance(read),
+      .grant  (data_gnt)
+  );
+
+  iny_sram_1p #(
+      .Depth(NumSnpTrk),
+      .Width(BufW)
+  ) u_buffer (
+      .clk  (clk),
+      .ce   (buf_write || read),
+      .we   (buf_write),
+      .addr (buf_write ? snpbuf.idx : read_idx),
+      .wdata({snpbuf.poison, snpbuf.data}),
+      .rdata(buf_rd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!fifo_rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) rd_idx_q <= read_idx;
+  end
+
+  always_comb begin
+    out_line.snp_trk      = rd_idx_q;
+    out_line.line.uqid    = uqid[rd_idx_q];
+    out_line.line.data    = buf_rd_data[LineBits-1:0];
+    out_line.line.byte_en = '1;
+    out_line.line.bogus   = 1'b0;
+    out_line.line.poison  = buf_rd_data[LineBits] || poison[rd_idx_q];
+  end
+
+  assign out_pop = out_not_empty && d2h.snp_data_ready;
+
+  iny_fifo #(
+      .Depth(OutDepth),
+      .Width($bits(out_line_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (fifo_rst_n),
+      .push     (rd_valid_q),
+      .push_data(out_line),
+      .pop      (out_pop),
+      .head     (out_head),
+      .not_empty(out_not_empty),
+      // Reads are issued against out_count, so the queue never fills past its depth.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (out_count)
+  );
+
+  assign d2h.snp_data_valid = out_not_empty && link_active;
+  assign d2h.snp_data = out_head.line;
+
+  always_comb begin
+    data_xfer = '0;
+    if (d2h.snp_data_valid && d2h.snp_data_ready) data_xfer[out_head.snp_trk] = 1'b1;
+  end
+
+  // TRACKER UPDATE
+  // A tracker frees once its response and any array data have transferred.
+  trk_vec_t result_in;
+  trk_vec_t result_array;
+  trk_vec_t result_poison;
+
+  always_comb begin
+    result_in     = '0;
+    result_array  = '0;
+    result_poison = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (snp.result_valid[b]) begin
+        result_in[snp.result[b].snp_trk]     = 1'b1;
+        result_array[snp.result[b].snp_trk]  = (snp.result[b].source == SNP_SRC_ARRAY);
+        result_poison[snp.result[b].snp_trk] = snp.result[b].poison;
+      end
+    end
+    result_in = result_in & busy;
+  end
+
+  assign retire = busy & rsp_done & ~data_wait;
+
+  always_ff @(posedge clk) begin
+    if (!fifo_rst_n) begin
+      busy        <= '0;
+      rsp_pending <= '0;
+      rsp_done    <= '0;
+      data_wait   <= '0;
+      has_data    <= '0;
+      data_read   <= '0;
+      poison      <= '0;
+    end else begin
+      busy        <= (busy & ~retire) | (accept_legal ? trk_vec_t'(1) << free_idx : '0);
+      rsp_pending <= (rsp_pending & ~rsp_load) | result_in;
+      rsp_done    <= (rsp_done & ~retire) | rsp_xfer;
+      data_wait   <= (data_wait & ~data_xfer) | (result_in & result_array);
+      has_data    <= (has_data & ~retire) | (buf_write ? trk_vec_t'(1) << snpbuf.idx : '0);
+      data_read   <= (data_read & ~retire) | data_load;
+      poison      <= (poison & ~result_in) | (result_in & result_poison);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (snp.result_valid[b]) rsp_op[snp.result[b].snp_trk] <= snp.result[b].rsp;
+    end
+  end
+
+  // CREDITS
+  // The full depth returns one credit a cycle after the link becomes active, then one per freed
+  // tracker and one per dropped H2D Req.
+  logic               link_active_q;
+  logic [CreditW-1:0] credit_pending;
+  logic [CreditW-1:0] credit_add;
+
+  assign credit_add = ((link_active && !link_active_q) ? CreditW'(NumSnpTrk) : '0) + CreditW'($countones(
+      retire
+  )) + CreditW'(accept && !accept_legal);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_active_q         <= 1'b0;
+      credit_pending        <= '0;
+      h2d_req_credit_return <= 1'b0;
+    end else begin
+      link_active_q <= link_active;
+      if (!link_active) begin
+        credit_pending        <= '0;
+        h2d_req_credit_return <= 1'b0;
+      end else begin
+        credit_pending        <= credit_pending + credit_add - CreditW'(credit_pending != '0);
+        h2d_req_credit_return <= (credit_pending != '0);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,565 @@
+// Write trackers: allocation, host answers, snoop actions, retirement and completions.
+module iny_wb
+  import iny_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          iny_wt_if.wb          wt,
+          iny_h2d_wt_if.wb      h2d_wt,
+          iny_linebuf_if.buffer wtbuf,
+          iny_d2h_if.wb         d2h,
+          iny_cmpl_if.source    cmpl,
+          iny_csr_if.unit       csr,
+          iny_event_if.source   events
+);
+
+  localparam int unsigned CmplLane = NumBanks;  // iny_cmpl_if CmplSrcWb
+  localparam int unsigned ErrLane = 3;  // iny_event_if ErrSrcWb
+  localparam int unsigned HalfTrk = NumWrTrk / 2;
+  localparam int unsigned ErrDepth = 16;
+  localparam int unsigned ErrPtrW = $clog2(ErrDepth);
+  localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
+  localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
+
+  typedef logic [NumWrTrk-1:0] trk_vec_t;
+
+  // What one host answer does to its tracker.
+  typedef struct packed {
+    logic       take_pull;
+    logic       set_go;
+    logic       clear_ext;
+    logic       set_error;
+    logic       log;
+    err_class_e log_class;
+  } answer_t;
+
+  typedef struct packed {
+    logic go_seen;
+    logic pull_seen;
+    logic need_ext;
+  } phase_t;
+
+  function automatic answer_t decode_answer(d2h_req_op_e opcode, phase_t phase, h2d_rsp_op_e msg, go_state_e go_state);
+    answer_t answer;
+    logic    weak_op;
+    logic    pull_go;
+    answer = '0;
+    answer.log_class = ERR_PROTOCOL;
+    weak_op = (opcode == D2H_WO_WR_INV) || (opcode == D2H_WO_WR_INV_F);
+    pull_go          = (opcode == D2H_DIRTY_EVICT) || (opcode == D2H_CLEAN_EVICT) || (opcode == D2H_ITOM_WR) ||
+        ((opcode == D2H_WR_INV) && !phase.pull_seen);
+    case (msg)
+      H2D_GO_WRITE_PULL: begin
+        answer.take_pull = !phase.go_seen && pull_go;
+        answer.set_go    = answer.take_pull;
+      end
+      H2D_GO_ERR_WRITE_PULL: begin
+        answer.take_pull = !phase.go_seen && ((pull_go && (opcode != D2H_CLEAN_EVICT)) || weak_op);
+        answer.set_go    = answer.take_pull;
+        answer.clear_ext = answer.take_pull;
+        answer.set_error = answer.take_pull;
+        answer.log_class = answer.take_pull ? ERR_GO_ERR_WRITE_PULL : ERR_PROTOCOL;
+      end
+      H2D_GO_WRITE_PULL_DROP: begin
+        answer.set_go = !phase.go_seen;
+        if (!phase.go_seen && (opcode != D2H_CLEAN_EVICT)) begin
+          answer.clear_ext = 1'b1;
+          answer.set_error = 1'b1;
+          answer.log_class = ERR_ILLEGAL_DROP;
+        end
+      end
+      H2D_WRITE_PULL: begin
+        answer.take_pull = !phase.go_seen && !phase.pull_seen && (opcode == D2H_WR_INV);
+      end
+      H2D_GO: begin
+        if (!phase.go_seen && (opcode == D2H_CLEAN_EVICT_NO_DATA) && (go_state == GO_I)) begin
+          answer.set_go = 1'b1;
+        end
+        if (!phase.go_seen && (opcode == D2H_WR_INV) && phase.pull_seen) begin
+          answer.set_go    = (go_state == GO_I) || (go_state == GO_ERR);
+          answer.set_error = (go_state == GO_ERR);
+          answer.log_class = (go_state == GO_ERR) ? ERR_GO_ERR : ERR_PROTOCOL;
+        end
+      end
+      H2D_FAST_GO_WRITE_PULL: begin
+        answer.take_pull = !phase.go_seen && weak_op;
+        answer.set_go    = answer.take_pull;
+      end
+      H2D_EXT_CMP: begin
+        answer.clear_ext = weak_op && phase.need_ext;
+      end
+      default: ;
+    endcase
+    answer.log = answer.set_error || !(answer.take_pull || answer.set_go || answer.clear_ext);
+    return answer;
+  endfunction
+
+  // TRACKER STATE
+  trk_vec_t    busy;
+  trk_vec_t    has_data;
+  trk_vec_t    expects_data;
+  trk_vec_t    req_issued;
+  trk_vec_t    pull_committed;
+  trk_vec_t    data_left;
+  trk_vec_t    is_evict;
+  trk_vec_t    is_dirty;
+  trk_vec_t    complete;
+  trk_vec_t    weak_write;
+  trk_vec_t    go_seen;
+  trk_vec_t    pull_seen;
+  trk_vec_t    need_ext;
+  trk_vec_t    error;
+  trk_vec_t    pull_pending;
+  trk_vec_t    fwd_pending;
+  trk_vec_t    cancelled;
+  d2h_req_op_e opcode         [NumWrTrk];
+  line_addr_t  line           [NumWrTrk];
+  uqid_t       pull_uqid      [NumWrTrk];
+  uqid_t       fwd_uqid       [NumWrTrk];
+  port_t       cmpl_port      [NumWrTrk];
+  burst_t      cmpl_burst     [NumWrTrk];
+
+  logic        abort;
+  trk_vec_t    snoop_block;
+  trk_vec_t    issue_take;
+  trk_vec_t    fwd_take;
+  trk_vec_t    pull_take;
+  trk_vec_t    retire;
+
+  assign abort = !csr.link_active;
+
+  always_comb begin
+    snoop_block = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (wt.snoop_valid[b]) snoop_block[wt.snoop_idx[b]] = 1'b1;
+    end
+  end
+
+  // ALLOCATION GRANT
+  logic      [NumBanks-1:0] gnt_q;
+  logic                     gnt_weak_q;
+  wr_trk_t                  gnt_idx_q;
+  logic      [NumBanks-1:0] alloc_eligible;
+  logic      [NumBanks-1:0] alloc_grant;
+  trk_vec_t                 free_vec;
+  logic                     free_any;
+  wr_trk_t                  free_idx;
+  logic      [    WrTrkW:0] weak_count;
+  logic      [    WrTrkW:0] weak_in_use;
+  logic                     weak_ok;
+  logic                     grant_any;
+  logic                     alloc_any;
+  wr_alloc_t                alloc_pick;
+
+  always_comb begin
+    free_vec = ~busy;
+    if (gnt_q != '0) free_vec[gnt_idx_q] = 1'b0;
+    free_any = (free_vec != '0);
+    free_idx = '0;
+    for (int i = NumWrTrk - 1; i >= 0; i--) begin
+      if (free_vec[i]) free_idx = wr_trk_t'(i);
+    end
+  end
+
+  assign weak_in_use = weak_count + (WrTrkW + 1)'(gnt_weak_q);
+  assign weak_ok = (weak_in_use < csr.ctrl.weak_write_cap);
+  assign alloc_eligible = (free_any && !abort) ? (wt.alloc_req & ~(wt.alloc_req_weak &{NumBanks{!weak_ok}})) : '0;
+  assign grant_any = (alloc_eligible != '0);
+
+  iny_rr_arb #(
+      .Width(NumBanks)
+  ) u_alloc_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(alloc_eligible),
+      .advance(grant_any),
+      .grant  (alloc_grant)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gnt_q      <= '0;
+      gnt_weak_q <= 1'b0;
+    end else begin
+      gnt_q      <= alloc_grant;
+      gnt_weak_q <= ((alloc_grant & wt.alloc_req_weak) != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_any) gnt_idx_q <= free_idx;
+  end
+
+  assign wt.alloc_gnt = gnt_q;
+  assign wt.alloc_idx = gnt_idx_q;
+
+  always_comb begin
+    alloc_pick = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (wt.alloc_valid[b]) alloc_pick = alloc_pick | wt.alloc[b];
+    end
+  end
+  assign alloc_any = (wt.alloc_valid != '0);
+
+  // HOST ANSWERS
+  // Lane 1 sees the effect of lane 0 when both name one tracker, because the lanes are taken in order.
+  phase_t  phase0;
+  phase_t  phase1;
+  answer_t answer0;
+  answer_t answer1;
+  logic    same_trk;
+
+  assign phase0   = '{go_seen[h2d_wt.rsp_idx[0]], pull_seen[h2d_wt.rsp_idx[0]], need_ext[h2d_wt.rsp_idx[0]]};
+  assign answer0  = decode_answer(opcode[h2d_wt.rsp_idx[0]], phase0, h2d_wt.rsp_opcode[0], h2d_wt.rsp_go_state[0]);
+  assign same_trk = h2d_wt.rsp_valid[0] && (h2d_wt.rsp_idx[0] == h2d_wt.rsp_idx[1]);
+
+  always_comb begin
+    phase1 = '{go_seen[h2d_wt.rsp_idx[1]], pull_seen[h2d_wt.rsp_idx[1]], need_ext[h2d_wt.rsp_idx[1]]};
+    if (same_trk) begin
+      phase1.go_seen   = phase1.go_seen | answer0.set_go;
+      phase1.pull_seen = phase1.pull_seen | answer0.take_pull;
+      phase1.need_ext  = phase1.need_ext & !answer0.clear_ext;
+    end
+  end
+  assign answer1 = decode_answer(opcode[h2d_wt.rsp_idx[1]], phase1, h2d_wt.rsp_opcode[1], h2d_wt.rsp_go_state[1]);
+
+  logic    [1:0] rsp_apply;
+  answer_t       answer    [2];
+
+  assign rsp_apply[0] = h2d_wt.rsp_valid[0] && busy[h2d_wt.rsp_idx[0]] && !abort;
+  assign rsp_apply[1] = h2d_wt.rsp_valid[1] && busy[h2d_wt.rsp_idx[1]] && !abort;
+  assign answer[0] = answer0;
+  assign answer[1] = answer1;
+
+  // TRACKER UPDATE
+  trk_vec_t busy_next;
+  trk_vec_t has_data_next;
+  trk_vec_t go_seen_next;
+  trk_vec_t pull_seen_next;
+  trk_vec_t need_ext_next;
+  trk_vec_t error_next;
+  trk_vec_t pull_pending_next;
+  trk_vec_t fwd_pending_next;
+  trk_vec_t cancelled_next;
+  trk_vec_t data_left_next;
+  trk_vec_t req_issued_next;
+  trk_vec_t pull_committed_next;
+
+  always_comb begin
+    busy_next           = busy & ~retire;
+    has_data_next       = has_data;
+    go_seen_next        = go_seen;
+    pull_seen_next      = pull_seen;
+    need_ext_next       = need_ext;
+    error_next          = error;
+    pull_pending_next   = pull_pending & ~pull_take;
+    fwd_pending_next    = fwd_pending & ~fwd_take;
+    cancelled_next      = cancelled;
+    data_left_next      = data_left;
+    req_issued_next     = req_issued | issue_take;
+    pull_committed_next = pull_committed | pull_take;
+
+    if (wtbuf.valid) has_data_next[wtbuf.idx] = 1'b1;
+
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rsp_apply[lane]) begin
+        if (answer[lane].take_pull) begin
+          pull_pending_next[h2d_wt.rsp_idx[lane]] = 1'b1;
+          pull_seen_next[h2d_wt.rsp_idx[lane]]    = 1'b1;
+        end
+        if (answer[lane].set_go) go_seen_next[h2d_wt.rsp_idx[lane]] = 1'b1;
+        if (answer[lane].clear_ext) need_ext_next[h2d_wt.rsp_idx[lane]] = 1'b0;
+        if (answer[lane].set_error) error_next[h2d_wt.rsp_idx[lane]] = 1'b1;
+      end
+    end
+
+    for (int b = 0; b < NumBanks; b++) begin
+      if (wt.snoop_valid[b] && wt.snoop_cancel[b]) cancelled_next[wt.snoop_idx[b]] = 1'b1;
+      if (wt.snoop_valid[b] && wt.snoop_take_data[b]) begin
+        fwd_pending_next[wt.snoop_idx[b]] = 1'b1;
+        data_left_next[wt.snoop_idx[b]]   = 1'b1;
+      end
+    end
+
+    if (abort) begin
+      pull_pending_next = '0;
+      fwd_pending_next  = '0;
+    end
+
+    if (alloc_any) begin
+      busy_next[gnt_idx_q]           = 1'b1;
+      go_seen_next[gnt_idx_q]        = 1'b0;
+      pull_seen_next[gnt_idx_q]      = 1'b0;
+      need_ext_next[gnt_idx_q]       = (alloc_pick.opcode == D2H_WO_WR_INV) || (alloc_pick.opcode == D2H_WO_WR_INV_F);
+      error_next[gnt_idx_q]          = 1'b0;
+      pull_pending_next[gnt_idx_q]   = 1'b0;
+      fwd_pending_next[gnt_idx_q]    = 1'b0;
+      cancelled_next[gnt_idx_q]      = 1'b0;
+      data_left_next[gnt_idx_q]      = 1'b0;
+      req_issued_next[gnt_idx_q]     = 1'b0;
+      pull_committed_next[gnt_idx_q] = 1'b0;
+      has_data_next[gnt_idx_q]       = wtbuf.valid && (wtbuf.idx == gnt_idx_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy           <= '0;
+      has_data       <= '0;
+      expects_data   <= '0;
+      req_issued     <= '0;
+      pull_committed <= '0;
+      data_left      <= '0;
+      is_evict       <= '0;
+      is_dirty       <= '0;
+      complete       <= '0;
+      weak_write     <= '0;
+      go_seen        <= '0;
+      pull_seen      <= '0;
+      need_ext       <= '0;
+      error          <= '0;
+      pull_pending   <= '0;
+      fwd_pending    <= '0;
+      cancelled      <= '0;
+    end else begin
+      busy           <= busy_next;
+      has_data       <= has_data_next;
+      req_issued     <= req_issued_next;
+      pull_committed <= pull_committed_next;
+      data_left      <= data_left_next;
+      go_seen        <= go_seen_next;
+      pull_seen      <= pull_seen_next;
+      need_ext       <= need_ext_next;
+      error          <= error_next;
+      pull_pending   <= pull_pending_next;
+      fwd_pending    <= fwd_pending_next;
+      cancelled      <= cancelled_next;
+      if (alloc_any) begin
+        expects_data[gnt_idx_q] <= alloc_pick.has_data;
+        is_evict[gnt_idx_q]     <= (alloc_pick.opcode == D2H_DIRTY_EVICT) ||
+            (alloc_pick.opcode == D2H_CLEAN_EVICT) || (alloc_pick.opcode == D2H_CLEAN_EVICT_NO_DATA);
+        is_dirty[gnt_idx_q] <= (alloc_pick.opcode == D2H_DIRTY_EVICT);
+        complete[gnt_idx_q] <= alloc_pick.complete;
+        weak_write[gnt_idx_q] <= alloc_pick.weak_write;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_any) begin
+      opcode[gnt_idx_q]     <= alloc_pick.opcode;
+      line[gnt_idx_q]       <= alloc_pick.line;
+      cmpl_port[gnt_idx_q]  <= alloc_pick.port;
+      cmpl_burst[gnt_idx_q] <= alloc_pick.burst;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rsp_apply[lane] && answer[lane].take_pull) pull_uqid[h2d_wt.rsp_idx[lane]] <= h2d_wt.rsp_uqid[lane];
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      if (wt.snoop_valid[b] && wt.snoop_take_data[b]) fwd_uqid[wt.snoop_idx[b]] <= wt.snoop_uqid[b];
+    end
+  end
+
+  // LOOKUP CAM
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wt.match_valid <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        wt.match_valid[b] <= 1'b0;
+        for (int i = 0; i < NumWrTrk; i++) begin
+          if (wt.lookup_valid[b] && busy[i] && (line[i] == wt.lookup_line[b])) wt.match_valid[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      wt.match_idx[b] <= '0;
+      for (int i = 0; i < NumWrTrk; i++) begin
+        if (busy[i] && (line[i] == wt.lookup_line[b])) wt.match_idx[b] <= wr_trk_t'(i);
+      end
+    end
+  end
+
+  // LIVE FLAGS
+  assign wt.busy           = busy;
+  assign wt.retiring       = retire;
+  assign wt.is_evict       = is_evict;
+  assign wt.is_dirty       = is_dirty;
+  assign wt.req_issued     = req_issued;
+  assign wt.pull_committed = pull_committed;
+  assign wt.data_left      = data_left;
+  assign h2d_wt.busy       = busy;
+  assign h2d_wt.expect_rsp = req_issued;
+
+  // WEAK WRITE COUNT
+  logic [1:0] weak_retire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weak_count <= '0;
+    end else begin
+      weak_count <= weak_count + (WrTrkW + 1)'(alloc_any && alloc_pick.weak_write) -
+          (WrTrkW + 1)'(weak_retire[0]) - (WrTrkW + 1)'(weak_retire[1]);
+    end
+  end
+
+  // REQUEST ISSUE AND DATA READS
+  trk_vec_t issue_ready;
+  trk_vec_t fwd_ready;
+  trk_vec_t pull_ready;
+
+  assign issue_ready = busy & ~req_issued & ~cancelled & (has_data | ~expects_data) & ~snoop_block;
+  assign fwd_ready   = fwd_pending & has_data;
+  assign pull_ready  = pull_pending & ~snoop_block;
+
+  iny_wb_issue u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_active   (csr.link_active),
+      .issue_ready   (issue_ready),
+      .opcode        (opcode),
+      .line          (line),
+      .issue_take    (issue_take),
+      .req_valid     (d2h.req_valid[NumBanks]),
+      .req           (d2h.req[NumBanks]),
+      .req_ready     (d2h.req_ready[NumBanks]),
+      .fwd_ready     (fwd_ready),
+      .pull_ready    (pull_ready),
+      .pull_uqid     (pull_uqid),
+      .fwd_uqid      (fwd_uqid),
+      .data_left     (data_left),
+      .fwd_take      (fwd_take),
+      .pull_take     (pull_take),
+      .pull_commit   (events.pull),
+      .buf_wr_valid  (wtbuf.valid),
+      .buf_wr_idx    (wtbuf.idx),
+      .buf_wr_data   (wtbuf.data),
+      .buf_wr_byte_en(wtbuf.byte_en),
+      .buf_wr_poison (wtbuf.poison),
+      .wr_data_valid (d2h.wr_data_valid),
+      .wr_data       (d2h.wr_data),
+      .wr_data_ready (d2h.wr_data_ready)
+  );
+
+  // RETIREMENT
+  // Two retire lanes, one per half of the trackers, each feeding one completion lane.
+  trk_vec_t                done;
+  trk_vec_t                dirty_lost;
+  logic                    err_room_retire;
+  logic     [NumWrTrk-1:0] retire_req;
+  logic     [ HalfTrk-1:0] retire_gnt      [2];
+  logic     [         1:0] retire_valid;
+  wr_trk_t                 retire_idx      [2];
+
+  assign dirty_lost = is_dirty & ~data_left & ~pull_committed;
+  assign done = busy & (abort ? '1 : (~fwd_pending & ~pull_pending & (has_data | ~expects_data) &
+      (cancelled | (go_seen & ~need_ext))));
+  assign retire_req = done & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_retire
+    iny_rr_arb #(
+        .Width(HalfTrk)
+    ) u_retire_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(retire_req[lane*HalfTrk+:HalfTrk]),
+        .advance(1'b1),
+        .grant  (retire_gnt[lane])
+    );
+
+    always_comb begin
+      retire_idx[lane] = '0;
+      for (int i = 0; i < HalfTrk; i++) begin
+        if (retire_gnt[lane][i]) retire_idx[lane] = wr_trk_t'(lane * HalfTrk + i);
+      end
+    end
+
+    assign retire_valid[lane] = (retire_gnt[lane] != '0);
+    assign retire[lane*HalfTrk+:HalfTrk] = retire_gnt[lane];
+    assign weak_retire[lane] = retire_valid[lane] && weak_write[retire_idx[lane]];
+  end
+
+  // COMPLETIONS
+  logic        [1:0] cmpl_valid_q;
+  completion_t       cmpl_q       [2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmpl_valid_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        cmpl_valid_q[lane] <= retire_valid[lane] && complete[retire_idx[lane]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      cmpl_q[lane].port       <= cmpl_port[retire_idx[lane]];
+      cmpl_q[lane].burst      <= cmpl_burst[retire_idx[lane]];
+      cmpl_q[lane].error      <= error[retire_idx[lane]] || abort;
+      cmpl_q[lane].weak_write <= weak_write[retire_idx[lane]];
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_cmpl
+    assign cmpl.valid[CmplLane+lane] = cmpl_valid_q[lane];
+    assign cmpl.cmpl[CmplLane+lane]  = cmpl_q[lane];
+  end
+
+  // ERROR EVENTS
+  // Up to four events a cycle go into a small queue that drains one a cycle. Retirements that log
+  // wait for room, answers are dropped only when the host keeps sending illegal answers faster.
+  err_event_t                 err_slots     [ ErrDepth];
+  logic       [  ErrPtrW-1:0] err_rd_ptr;
+  logic       [  ErrPtrW-1:0] err_wr_ptr;
+  logic       [ErrCountW-1:0] err_count;
+  logic       [ErrPushes-1:0] err_push;
+  err_event_t                 err_push_event[ErrPushes];
+  logic                       err_room_rsp;
+  logic                       err_pop;
+
+  assign err_room_retire = (err_count <= ErrCountW'(ErrDepth - ErrPushes));
+  assign err_room_rsp = (err_count <= ErrCountW'(ErrDepth - 2));
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      err_push[lane] = rsp_apply[lane] && answer[lane].log && err_room_rsp;
+      err_push_event[lane] = '{answer[lane].log_class, wr_cqid(h2d_wt.rsp_idx[lane]), line[h2d_wt.rsp_idx[lane]]};
+      err_push[2+lane] = retire_valid[lane] && abort && dirty_lost[retire_idx[lane]];
+      err_push_event[2+lane] = '{ERR_DIRTY_LOST, wr_cqid(retire_idx[lane]), line[retire_idx[lane]]};
+    end
+  end
+
+  assign err_pop = (err_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_rd_ptr <= '0;
+      err_wr_ptr <= '0;
+      err_count  <= '0;
+    end else begin
+      err_rd_ptr <= err_rd_ptr + ErrPtrW'(err_pop);
+      err_wr_ptr <= err_wr_ptr + ErrPtrW'($countones(err_push));
+      err_count  <= err_count + ErrCountW'($countones(err_push)) - ErrCountW'(err_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [ErrPtrW-1:0] slot;
+    slot = err_wr_ptr;
+    for (int k = 0; k < ErrPushes; k++) begin
+      if (err_push[k]) begin
+        err_slots[slot] <= err_push_event[k];
+        slot = slot + 1'b1;
+      end
+    end
+  end
+
+  assign events.err_valid[ErrLane] = err_pop;
+  assign events.err[ErrLane] = err_slots[err_rd_ptr];
+
+endmodule

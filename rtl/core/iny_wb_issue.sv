@@ -1,0 +1,203 @@
+// Write-tracker request issue, data buffer and pull or snoop data towards D2H.
+module iny_wb_issue
+  import iny_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_active,
+
+    // requests
+    input  logic        [NumWrTrk-1:0] issue_ready,
+    input  d2h_req_op_e                opcode     [NumWrTrk],
+    input  line_addr_t                 line       [NumWrTrk],
+    output logic        [NumWrTrk-1:0] issue_take,
+    output logic                       req_valid,
+    output d2h_req_t                   req,
+    input  logic                       req_ready,
+
+    // buffer reads for snoops and pulls
+    input  logic  [NumWrTrk-1:0] fwd_ready,
+    input  logic  [NumWrTrk-1:0] pull_ready,
+    input  uqid_t                pull_uqid  [NumWrTrk],
+    input  uqid_t                fwd_uqid   [NumWrTrk],
+    input  logic  [NumWrTrk-1:0] data_left,
+    output logic  [NumWrTrk-1:0] fwd_take,
+    output logic  [NumWrTrk-1:0] pull_take,
+    output logic                 pull_commit,
+
+    // buffer writes from the data banks
+    input logic       buf_wr_valid,
+    input wr_trk_t    buf_wr_idx,
+    input line_data_t buf_wr_data,
+    input line_strb_t buf_wr_byte_en,
+    input logic       buf_wr_poison,
+
+    // D2H data
+    output logic      wr_data_valid,
+    output d2h_data_t wr_data,
+    input  logic      wr_data_ready
+);
+
+  localparam int unsigned BufW = 1 + LineBytes + LineBits;
+  localparam int unsigned OutDepth = 4;  // one read in flight plus two cycles to the first pop, and one spare
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  function automatic wr_trk_t onehot_index(logic [NumWrTrk-1:0] onehot);
+    wr_trk_t index;
+    index = '0;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (onehot[i]) index = index | wr_trk_t'(i);
+    end
+    return index;
+  endfunction
+
+  // REQUEST OUTPUT
+  // A request counts as issued when it is loaded here, because its valid must then hold.
+  logic    [NumWrTrk-1:0] issue_gnt;
+  logic                   req_load;
+  wr_trk_t                issue_idx;
+
+  assign req_load   = link_active && (!req_valid || req_ready) && (issue_ready != '0);
+  assign issue_idx  = onehot_index(issue_gnt);
+  assign issue_take = req_load ? issue_gnt : '0;
+
+  iny_rr_arb #(
+      .Width(NumWrTrk)
+  ) u_issue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(issue_ready),
+      .advance(req_load),
+      .grant  (issue_gnt)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else if (!link_active) begin
+      req_valid <= 1'b0;
+    end else if (req_load) begin
+      req_valid <= 1'b1;
+    end else if (req_ready) begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req.opcode <= opcode[issue_idx];
+      req.cqid   <= wr_cqid(issue_idx);
+      req.line   <= line[issue_idx];
+    end
+  end
+
+  // READ SELECT
+  // Snoop data goes first. Pulls of trackers named by a snoop this cycle are already masked out.
+  logic    [ NumWrTrk-1:0] fwd_gnt;
+  logic    [ NumWrTrk-1:0] pull_gnt;
+  logic                    use_fwd;
+  logic                    room;
+  logic                    read;
+  wr_trk_t                 read_idx;
+  logic    [OutCountW-1:0] out_count;
+  logic                    rd_valid_q;
+  logic                    rd_fwd_q;
+  uqid_t                   rd_uqid_q;
+  logic                    rd_bogus_q;
+
+  assign use_fwd   = (fwd_ready != '0);
+  assign room      = ((out_count + OutCountW'(rd_valid_q)) < OutCountW'(OutDepth));
+  assign read      = link_active && room && ((fwd_ready | pull_ready) != '0);
+  assign fwd_take  = (read && use_fwd) ? fwd_gnt : '0;
+  assign pull_take = (read && !use_fwd) ? pull_gnt : '0;
+  assign read_idx  = onehot_index(use_fwd ? fwd_gnt : pull_gnt);
+
+  iny_rr_arb #(
+      .Width(NumWrTrk)
+  ) u_fwd_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(fwd_ready),
+      .advance(read && use_fwd),
+      .grant  (fwd_gnt)
+  );
+
+  iny_rr_arb #(
+      .Width(NumWrTrk)
+  ) u_pull_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(pull_ready),
+      .advance(read && !use_fwd),
+      .grant  (pull_gnt)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q  <= 1'b0;
+      pull_commit <= 1'b0;
+    end else begin
+      rd_valid_q  <= read;
+      pull_commit <= read && !use_fwd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) begin
+      rd_fwd_q   <= use_fwd;
+      rd_uqid_q  <= use_fwd ? fwd_uqid[read_idx] : pull_uqid[read_idx];
+      rd_bogus_q <= !use_fwd && data_left[read_idx];
+    end
+  end
+
+  // DATA BUFFER
+  logic [BufW-1:0] buf_rd_data;
+
+  iny_rf_1r1w #(
+      .Depth(NumWrTrk),
+      .Width(BufW)
+  ) u_buffer (
+      .clk    (clk),
+      .rd_en  (read),
+      .rd_addr(read_idx),
+      .rd_data(buf_rd_data),
+      .wr_en  (buf_wr_valid),
+      .wr_addr(buf_wr_idx),
+      .wr_data({buf_wr_poison, buf_wr_byte_en, buf_wr_data}),
+      .wr_mask({BufW{1'b1}})
+  );
+
+  // OUTPUT QUEUE
+  d2h_data_t out_line;
+  logic      out_not_empty;
+  logic      out_pop;
+
+  always_comb begin
+    out_line.uqid    = rd_uqid_q;
+    out_line.data    = buf_rd_data[LineBits-1:0];
+    out_line.byte_en = rd_fwd_q ? '1 : buf_rd_data[LineBits+:LineBytes];
+    out_line.bogus   = rd_bogus_q;
+    out_line.poison  = buf_rd_data[BufW-1];
+  end
+
+  assign out_pop = out_not_empty && (wr_data_ready || !link_active);
+  assign wr_data_valid = out_not_empty && link_active;
+
+  iny_fifo #(
+      .Depth(OutDepth),
+      .Width($bits(d2h_data_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rd_valid_q),
+      .push_data(out_line),
+      .pop      (out_pop),
+      .head     (wr_data),
+      .not_empty(out_not_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (out_count)
+  );
+
+endmodule
