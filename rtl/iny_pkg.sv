@@ -96,7 +96,8 @@ package iny_pkg;
   localparam int unsigned ErrSrcH2d = 1;
   localparam int unsigned ErrSrcMshr = 2;
   localparam int unsigned ErrSrcWb = 3;
-  localparam int unsigned NumErrSrc = 4;
+  localparam int unsigned ErrSrcSnp = 4;  // carries a UQID in its tag
+  localparam int unsigned NumErrSrc = 5;
 
   // CQID MAP
   localparam int unsigned CqidWrBase = 256;

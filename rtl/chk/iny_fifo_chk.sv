@@ -17,8 +17,11 @@ module iny_fifo_chk #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (count != '0));
 
+  // The compare is constant when Depth fills the count width.
+  /* verilator lint_off CMPCONST */
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth));
+  /* verilator lint_on CMPCONST */
 
 endmodule
 

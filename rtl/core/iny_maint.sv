@@ -196,8 +196,10 @@ module iny_maint
   logic [NumErrClasses-1:0] class_hit;
   logic [NumErrClasses-1:0][2:0] class_events;
   logic first_pick_valid;
+  logic first_pick_is_uqid;
   err_event_t first_pick;
   logic first_valid;
+  logic first_is_uqid;
   err_event_t first_error;
   logic [NumErrClasses-1:0][31:0] err_count;
   logic [NumErrClasses-1:0] irq_status;
@@ -207,6 +209,7 @@ module iny_maint
     class_hit = '0;
     class_events = '0;
     first_pick_valid = 1'b0;
+    first_pick_is_uqid = 1'b0;
     first_pick = '0;
     class_events[ERR_ECC_CORRECTED] = 3'($countones(events.ecc_corrected));
     if (events.ecc_corrected != '0) class_hit[ERR_ECC_CORRECTED] = 1'b1;
@@ -217,6 +220,7 @@ module iny_maint
         if (events.err[source].err_class != ERR_ECC_CORRECTED &&
             (!first_pick_valid || events.err[source].err_class < first_pick.err_class)) begin
           first_pick_valid = 1'b1;
+          first_pick_is_uqid = (source == ErrSrcSnp);
           first_pick = events.err[source];
         end
       end
@@ -228,15 +232,17 @@ module iny_maint
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_valid <= 1'b0;
+      first_is_uqid <= 1'b0;
       first_error <= '0;
-      err_count   <= '0;
-      irq_status  <= '0;
+      err_count <= '0;
+      irq_status <= '0;
     end else begin
       if (write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31]) begin
         first_valid <= 1'b0;
       end else if (!first_valid && first_pick_valid) begin
-        first_valid <= 1'b1;
-        first_error <= first_pick;
+        first_valid   <= 1'b1;
+        first_is_uqid <= first_pick_is_uqid;
+        first_error   <= first_pick;
       end
 
       for (int class_index = 0; class_index < NumErrClasses; class_index++) begin
@@ -318,7 +324,7 @@ module iny_maint
       RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, 1'b0};
       RegStatus: apb_prdata = {29'd0, link_up_q, csr.link_active, !csr.ports_open};
       RegErrFirstClass: begin
-        apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, 1'b0, 4'd0, 4'(first_error.err_class)};
+        apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, first_is_uqid, 4'd0, 4'(first_error.err_class)};
       end
       RegErrFirstAddrLo: apb_prdata = {first_error.line[25:0], 6'd0};
       RegErrFirstAddrHi: apb_prdata = {12'd0, first_error.line[LineAddrW-1:26]};

@@ -102,13 +102,26 @@ module iny_snp
     end
   end
 
+  // Every accepted H2D Req counts as a snoop, and an unknown opcode is also logged.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events.snoop <= 1'b0;
+      events.err_valid[ErrSrcSnp] <= 1'b0;
     end else begin
-      events.snoop <= accept_legal;
+      events.snoop <= accept;
+      events.err_valid[ErrSrcSnp] <= accept && !accept_legal;
     end
   end
+
+  always_ff @(posedge clk) begin
+    events.err[ErrSrcSnp] <= '{err_class: ERR_PROTOCOL, tag: h2d_req_uqid, line: h2d_req_addr};
+  end
+
+  // The snoop buffer always takes whole lines, so the byte enables are not stored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_strb_t unused_byte_en;
+  assign unused_byte_en = snpbuf.byte_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // APPLY DELAY
   // A snoop reaches its bank queue no earlier than the H2D Rsp messages accepted with it are applied.
