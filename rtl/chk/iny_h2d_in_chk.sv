@@ -1,0 +1,164 @@
+// Assertions for the H2D input buffers, credits and apply latency.
+module iny_h2d_in_chk
+  import iny_pkg::*;
+#(
+    parameter int unsigned RspCreditW  = 4,
+    parameter int unsigned DataCreditW = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic link_active,
+    input logic link_active_q,
+
+    input logic                      h2d_rsp0_valid,
+    input logic                      h2d_rsp1_valid,
+    input logic                      h2d_rsp_ready,
+    input logic     [           1:0] h2d_rsp_credit_return,
+    input logic     [           1:0] rsp_accept,
+    input h2d_rsp_t                  rsp_in               [2],
+    input logic     [           1:0] check_valid,
+    input logic     [           1:0] apply_valid,
+    input h2d_rsp_t                  apply_rsp            [2],
+    input logic     [           1:0] apply_forward,
+    input logic     [           1:0] rsp_drop,
+    input logic     [RspCreditW-1:0] rsp_credit_pending,
+
+    input logic                   h2d_data_valid,
+    input logic                   h2d_data_ready,
+    input logic                   h2d_data_credit_return,
+    input logic                   data_check_valid,
+    input logic                   data_apply_valid,
+    input logic                   data_forward,
+    input logic                   data_drop,
+    input logic [DataCreditW-1:0] data_credit_pending
+);
+
+  // HOST CREDIT MODEL
+  // Credits the sender holds, counted from the returns and the accepted messages.
+  int rsp_host_credits;
+  int data_host_credits;
+  int rsp_accepted;
+  int rsp_total;
+  int data_total;
+
+  assign rsp_accepted = int'(rsp_accept[0]) + int'(rsp_accept[1]);
+  assign rsp_total = rsp_host_credits + int'(h2d_rsp_credit_return) + int'(rsp_credit_pending) +
+      int'(check_valid[0]) + int'(check_valid[1]) + int'(apply_valid[0]) + int'(apply_valid[1]);
+  assign data_total = data_host_credits + int'(h2d_data_credit_return) + int'(data_credit_pending) +
+      int'(data_check_valid) + int'(data_apply_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_active) begin
+      rsp_host_credits  <= 0;
+      data_host_credits <= 0;
+    end else begin
+      rsp_host_credits  <= rsp_host_credits + int'(h2d_rsp_credit_return) - rsp_accepted;
+      data_host_credits <= data_host_credits + int'(h2d_data_credit_return) - int'(h2d_data_valid && h2d_data_ready);
+    end
+  end
+
+  // LINK SIDE
+  a_rsp_ready_on_link :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_rsp_ready == link_active);
+
+  a_data_ready_on_link :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_data_ready == link_active);
+
+  a_rsp_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_rsp1_valid |-> h2d_rsp0_valid);
+
+  a_rsp_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_accepted <= rsp_host_credits);
+
+  a_data_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (h2d_data_valid && h2d_data_ready) |-> (data_host_credits > 0));
+
+  a_rsp_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_total <= int'(H2dRspDepth));
+
+  a_rsp_credit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) link_active && link_active_q |-> rsp_total == int'(H2dRspDepth));
+
+  a_data_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) data_total <= int'(H2dDataDepth));
+
+  a_data_credit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_active && link_active_q |-> data_total == int'(H2dDataDepth));
+
+  a_no_credit_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_active_q |-> (h2d_rsp_credit_return == '0) && !h2d_data_credit_return);
+
+  // APPLY LATENCY
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    // acceptance history, one entry per cycle of apply latency
+    logic  [H2dRspApplyLatency-1:0] accepted_history;
+    cqid_t                          cqid_history     [H2dRspApplyLatency];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        accepted_history <= '0;
+      end else begin
+        accepted_history <= {accepted_history[H2dRspApplyLatency-2:0], rsp_accept[lane]};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      cqid_history[0] <= rsp_in[lane].cqid;
+      for (int stage = 1; stage < H2dRspApplyLatency; stage++) cqid_history[stage] <= cqid_history[stage-1];
+    end
+
+    a_apply_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) apply_valid[lane] == accepted_history[H2dRspApplyLatency-1]);
+
+    a_apply_same_message :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply_valid[lane] |-> (apply_rsp[lane].cqid == cqid_history[H2dRspApplyLatency-1]));
+
+    a_apply_once :
+    assert property (@(posedge clk) disable iff (!rst_n) apply_valid[lane] |-> (apply_forward[lane] ^ rsp_drop[lane]));
+
+    a_apply_accepted :
+    assert property (@(posedge clk) disable iff (!rst_n) (apply_forward[lane] || rsp_drop[lane]) |-> apply_valid[lane]);
+  end
+
+  a_data_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (h2d_data_valid && h2d_data_ready) |-> ##2 data_apply_valid && (data_forward ^ data_drop));
+
+  a_data_out_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) (data_forward || data_drop) |-> data_apply_valid);
+
+endmodule
+
+bind iny_h2d_in iny_h2d_in_chk #(
+    .RspCreditW (RspCreditW),
+    .DataCreditW(DataCreditW)
+) u_h2d_in_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .link_active           (link_active_now),
+    .link_active_q         (link_active_q),
+    .h2d_rsp0_valid        (h2d_rsp0_valid),
+    .h2d_rsp1_valid        (h2d_rsp1_valid),
+    .h2d_rsp_ready         (h2d_rsp_ready),
+    .h2d_rsp_credit_return (h2d_rsp_credit_return),
+    .rsp_accept            (rsp_accept),
+    .rsp_in                (rsp_in),
+    .check_valid           (check_valid),
+    .apply_valid           (apply_valid),
+    .apply_rsp             (apply_rsp),
+    .apply_forward         (apply_forward),
+    .rsp_drop              (rsp_drop),
+    .rsp_credit_pending    (rsp_credit_pending),
+    .h2d_data_valid        (h2d_data_valid),
+    .h2d_data_ready        (h2d_data_ready),
+    .h2d_data_credit_return(h2d_data_credit_return),
+    .data_check_valid      (data_check_valid),
+    .data_apply_valid      (data_apply_valid),
+    .data_forward          (data_forward),
+    .data_drop             (data_drop),
+    .data_credit_pending   (data_credit_pending)
+);

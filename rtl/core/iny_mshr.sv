@@ -1,0 +1,125 @@
+// Read trackers of all banks and their shared error lane.
+module iny_mshr
+  import iny_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          iny_rt_if.mshr      rt,
+          iny_h2d_rt_if.mshr  h2d_rt,
+          iny_fill_if.mshr    fill,
+          iny_d2h_if.mshr     d2h,
+          iny_csr_if.unit     csr,
+          iny_event_if.source events
+);
+
+  // BANK SLICES
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_busy;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_go_received;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_data_received;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_expect_no_data;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_shared_only;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_own;
+  logic       [NumBanks-1:0]                   bank_err_valid;
+  err_event_t                                  bank_err            [NumBanks];
+  logic       [NumBanks-1:0]                   bank_err_grant;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [1:0] rsp_valid;
+    logic       data_valid;
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      assign rsp_valid[lane] = h2d_rt.rsp_valid[lane] && (h2d_rt.rsp_bank[lane] == bank_t'(b));
+    end
+    assign data_valid = h2d_rt.data_valid && (h2d_rt.data_bank == bank_t'(b));
+
+    iny_mshr_bank #(
+        .Bank(b)
+    ) u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .lookup_valid  (rt.lookup_valid[b]),
+        .lookup_line   (rt.lookup_line[b]),
+        .match_valid   (rt.match_valid[b]),
+        .match_idx     (rt.match_idx[b]),
+        .busy          (bank_busy[b]),
+        .go_received   (bank_go_received[b]),
+        .data_received (bank_data_received[b]),
+        .expect_no_data(bank_expect_no_data[b]),
+        .shared_only   (bank_shared_only[b]),
+        .own           (bank_own[b]),
+        .free_valid    (rt.free_valid[b]),
+        .free_idx      (rt.free_idx[b]),
+        .alloc_valid   (rt.alloc_valid[b]),
+        .alloc         (rt.alloc[b]),
+        .install_valid (rt.install_valid[b]),
+        .install_ready (rt.install_ready[b]),
+        .install       (rt.install[b]),
+        .retire_valid  (rt.retire_valid[b]),
+        .retire_idx    (rt.retire_idx[b]),
+        .rsp_valid     (rsp_valid),
+        .rsp_idx       (h2d_rt.rsp_idx),
+        .rsp_go_state  (h2d_rt.rsp_go_state),
+        .data_valid    (data_valid),
+        .data_idx      (h2d_rt.data_idx),
+        .data          (h2d_rt.data),
+        .data_poison   (h2d_rt.data_poison),
+        .fill_rd_valid (fill.rd_valid[b]),
+        .fill_rd_idx   (fill.rd_idx[b]),
+        .fill_rd_data  (fill.rd_data[b]),
+        .req_valid     (d2h.req_valid[b]),
+        .req_ready     (d2h.req_ready[b]),
+        .req           (d2h.req[b]),
+        .err_valid     (bank_err_valid[b]),
+        .err           (bank_err[b]),
+        .err_taken     (bank_err_grant[b])
+    );
+  end
+
+  // LIVE FLAGS
+  assign rt.busy               = bank_busy;
+  assign rt.go_received        = bank_go_received;
+  assign h2d_rt.busy           = bank_busy;
+  assign h2d_rt.go_received    = bank_go_received;
+  assign h2d_rt.data_received  = bank_data_received;
+  assign h2d_rt.expect_no_data = bank_expect_no_data;
+  assign h2d_rt.shared_only    = bank_shared_only;
+  assign h2d_rt.own            = bank_own;
+
+  // ERROR LANE
+  logic       err_valid_q;
+  err_event_t err_q;
+  err_event_t err_granted;
+
+  iny_rr_arb #(
+      .Width(NumBanks)
+  ) u_err_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(bank_err_valid),
+      .advance(1'b1),
+      .grant  (bank_err_grant)
+  );
+
+  always_comb begin
+    err_granted = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_err_grant[b]) err_granted = bank_err[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= (bank_err_grant != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_q <= err_granted;
+  end
+
+  assign events.err_valid[ErrSrcMshr] = err_valid_q;
+  assign events.err[ErrSrcMshr]       = err_q;
+
+endmodule

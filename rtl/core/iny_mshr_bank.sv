@@ -1,0 +1,497 @@
+// Read trackers of one bank with their line CAM, request queue, fill buffer and install queue.
+module iny_mshr_bank
+  import iny_pkg::*;
+#(
+    parameter int unsigned Bank = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // same-line lookup
+    input  logic       lookup_valid,
+    input  line_addr_t lookup_line,
+    output logic       match_valid,
+    output rd_trk_t    match_idx,
+
+    // tracker flags
+    output logic [RdTrkPerBank-1:0] busy,
+    output logic [RdTrkPerBank-1:0] go_received,
+    output logic [RdTrkPerBank-1:0] data_received,
+    output logic [RdTrkPerBank-1:0] expect_no_data,
+    output logic [RdTrkPerBank-1:0] shared_only,
+    output logic [RdTrkPerBank-1:0] own,
+
+    // allocation
+    output logic      free_valid,
+    output rd_trk_t   free_idx,
+    input  logic      alloc_valid,
+    input  rd_alloc_t alloc,
+
+    // install and retirement
+    output logic     install_valid,
+    input  logic     install_ready,
+    output install_t install,
+    input  logic     retire_valid,
+    input  rd_trk_t  retire_idx,
+
+    // H2D responses and data of this bank
+    input logic       [1:0] rsp_valid,
+    input rd_trk_t          rsp_idx     [2],
+    input go_state_e        rsp_go_state[2],
+    input logic             data_valid,
+    input rd_trk_t          data_idx,
+    input line_data_t       data,
+    input logic             data_poison,
+
+    // fill buffer reads
+    input  logic       fill_rd_valid,
+    input  rd_trk_t    fill_rd_idx,
+    output line_data_t fill_rd_data,
+
+    // D2H request
+    output logic     req_valid,
+    input  logic     req_ready,
+    output d2h_req_t req,
+
+    // error events
+    output logic       err_valid,
+    output err_event_t err,
+    input  logic       err_taken
+);
+
+  localparam int unsigned NumTrk = RdTrkPerBank;
+  localparam int unsigned InstallQueueDepth = 2;
+  localparam int unsigned NumFillCopies = 2;
+
+  // Install payload kept in a register file. The line is a second copy of the CAM entry, read
+  // here to avoid a 64-way line multiplexer on the install path.
+  typedef struct packed {
+    line_addr_t line;
+    way_t       way;
+    lop_kind_e  kind;
+    logic       full;
+    port_t      port;
+    rob_slot_t  rob_slot;
+    wbuf_idx_t  wbuf_idx;
+    burst_t     burst;
+  } trk_fields_t;
+
+  typedef struct packed {
+    d2h_req_op_e opcode;
+    rd_trk_t     idx;
+  } req_entry_t;
+
+  function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
+    rd_trk_t idx;
+    idx = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (onehot[i]) idx |= rd_trk_t'(i);
+    end
+    return idx;
+  endfunction
+
+  // TRACKER STATE
+  logic       [NumTrk-1:0] busy_q;
+  logic       [NumTrk-1:0] go_q;
+  logic       [NumTrk-1:0] data_q;
+  logic       [NumTrk-1:0] queued_q;  // picked for an install
+  logic       [NumTrk-1:0] no_data_q;
+  logic       [NumTrk-1:0] shared_q;
+  logic       [NumTrk-1:0] own_q;
+  logic       [NumTrk-1:0] poison_q;
+  go_state_e               go_state_q                         [NumTrk];
+  line_addr_t              line_q                             [NumTrk];
+
+  logic                    install_pick;
+  rd_trk_t                 install_pick_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q    <= '0;
+      go_q      <= '0;
+      data_q    <= '0;
+      queued_q  <= '0;
+      no_data_q <= '0;
+      shared_q  <= '0;
+      own_q     <= '0;
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        if (alloc_valid && (free_idx == rd_trk_t'(i))) begin
+          busy_q[i]    <= 1'b1;
+          go_q[i]      <= 1'b0;
+          data_q[i]    <= 1'b0;
+          queued_q[i]  <= 1'b0;
+          no_data_q[i] <= (alloc.opcode == D2H_RD_OWN_NO_DATA);
+          shared_q[i]  <= (alloc.opcode == D2H_RD_SHARED);
+          own_q[i]     <= (alloc.opcode == D2H_RD_OWN) || (alloc.opcode == D2H_RD_OWN_NO_DATA);
+        end else if (retire_valid && (retire_idx == rd_trk_t'(i))) begin
+          busy_q[i]   <= 1'b0;
+          go_q[i]     <= 1'b0;
+          data_q[i]   <= 1'b0;
+          queued_q[i] <= 1'b0;
+        end else begin
+          if ((rsp_valid[0] && (rsp_idx[0] == rd_trk_t'(i))) || (rsp_valid[1] && (rsp_idx[1] == rd_trk_t'(i)))) begin
+            go_q[i] <= 1'b1;
+          end
+          if (data_valid && (data_idx == rd_trk_t'(i))) data_q[i] <= 1'b1;
+          if (install_pick && (install_pick_idx == rd_trk_t'(i))) queued_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // GO state, poison and the CAM line are payload, valid while busy
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumTrk; i++) begin
+      if (alloc_valid && (free_idx == rd_trk_t'(i))) line_q[i] <= alloc.line;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rsp_valid[lane] && (rsp_idx[lane] == rd_trk_t'(i))) go_state_q[i] <= rsp_go_state[lane];
+      end
+      if (data_valid && (data_idx == rd_trk_t'(i))) poison_q[i] <= data_poison;
+    end
+  end
+
+  assign busy           = busy_q;
+  assign go_received    = go_q;
+  assign data_received  = data_q;
+  assign expect_no_data = no_data_q;
+  assign shared_only    = shared_q;
+  assign own            = own_q;
+
+  // FREE LIST
+  // The list is filled with every index after reset, one per cycle, so nothing is free until then.
+  logic    init_active;
+  rd_trk_t init_idx;
+  logic    free_push;
+  rd_trk_t free_push_idx;
+  logic    free_not_empty;
+  logic    free_full;
+  logic [$clog2(NumTrk+1)-1:0] free_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+      init_idx    <= '0;
+    end else if (init_active) begin
+      init_idx <= init_idx + 1'b1;
+      if (init_idx == rd_trk_t'(NumTrk - 1)) init_active <= 1'b0;
+    end
+  end
+
+  assign free_push     = init_active || retire_valid;
+  assign free_push_idx = init_active ? init_idx : retire_idx;
+
+  iny_fifo #(
+      .Depth(NumTrk),
+      .Width($bits(rd_trk_t))
+  ) u_free_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (free_push),
+      .push_data(free_push_idx),
+      .pop      (alloc_valid),
+      .head     (free_idx),
+      .not_empty(free_not_empty),
+      .full     (free_full),
+      .count    (free_count)
+  );
+
+  assign free_valid = free_not_empty && !init_active;
+
+  // SAME-LINE CAM
+  logic [NumTrk-1:0] line_hit;
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      line_hit[i] = busy_q[i] && (line_q[i] == lookup_line);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      match_valid <= 1'b0;
+    end else begin
+      match_valid <= lookup_valid && (line_hit != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    match_idx <= encode_onehot(line_hit);
+  end
+
+  // TRACKER FIELDS
+  trk_fields_t alloc_fields;
+  trk_fields_t rf_rd_fields;
+  logic        fields_rd_en;
+  rd_trk_t     fields_rd_idx;
+
+  assign alloc_fields = '{
+          line: alloc.line,
+          way: alloc.way,
+          kind: alloc.kind,
+          full: alloc.full,
+          port: alloc.port,
+          rob_slot: alloc.rob_slot,
+          wbuf_idx: alloc.wbuf_idx,
+          burst: alloc.burst
+      };
+
+  iny_rf_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_fields_t))
+  ) u_fields (
+      .clk    (clk),
+      .rd_en  (fields_rd_en),
+      .rd_addr(fields_rd_idx),
+      .rd_data(rf_rd_fields),
+      .wr_en  (alloc_valid),
+      .wr_addr(free_idx),
+      .wr_data(alloc_fields),
+      .wr_mask('1)
+  );
+
+  // D2H REQUEST QUEUE
+  req_entry_t                        req_push_entry;
+  req_entry_t                        req_head;
+  logic                              req_not_empty;
+  logic                              req_load;
+  logic                              req_queue_full;
+  logic       [$clog2(NumTrk+1)-1:0] req_count;
+
+  iny_fifo #(
+      .Depth(NumTrk),
+      .Width($bits(req_entry_t))
+  ) u_req_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (alloc_valid),
+      .push_data(req_push_entry),
+      .pop      (req_load),
+      .head     (req_head),
+      .not_empty(req_not_empty),
+      .full     (req_queue_full),
+      .count    (req_count)
+  );
+
+  assign req_push_entry = '{opcode: alloc.opcode, idx: free_idx};
+  assign req_load = req_not_empty && (!req_valid || req_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else if (req_load) begin
+      req_valid <= 1'b1;
+    end else if (req_ready) begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req.opcode <= req_head.opcode;
+      req.cqid   <= rd_cqid(bank_t'(Bank), req_head.idx);
+      req.line   <= line_q[req_head.idx];
+    end
+  end
+
+  // INSTALL PICK
+  logic    [                     NumTrk-1:0] install_ready_trk;
+  logic    [                     NumTrk-1:0] install_grant;
+  rd_trk_t                                   queue_head;
+  logic                                      queue_not_empty;
+  logic                                      queue_full;
+  logic    [$clog2(InstallQueueDepth+1)-1:0] queue_count;
+  logic                                      read_fire;
+
+  assign install_ready_trk = busy_q & go_q & (data_q | no_data_q) & ~queued_q;
+  assign install_pick = (install_ready_trk != '0) && !queue_full;
+  assign install_pick_idx = encode_onehot(install_grant);
+
+  iny_rr_arb #(
+      .Width(NumTrk)
+  ) u_install_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(install_ready_trk),
+      .advance(install_pick),
+      .grant  (install_grant)
+  );
+
+  iny_fifo #(
+      .Depth(InstallQueueDepth),
+      .Width($bits(rd_trk_t))
+  ) u_install_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (install_pick),
+      .push_data(install_pick_idx),
+      .pop      (read_fire),
+      .head     (queue_head),
+      .not_empty(queue_not_empty),
+      .full     (queue_full),
+      .count    (queue_count)
+  );
+
+  // INSTALL FIELD READ
+  // The register file output is captured when the output stage stalls, so a read is never repeated.
+  logic        read_valid;
+  logic        read_held;
+  rd_trk_t     read_idx;
+  trk_fields_t read_hold;
+  trk_fields_t read_fields;
+  logic        read_to_out;
+  logic        out_valid;
+  logic        out_has_err;
+  logic        out_taken;
+
+  assign read_to_out   = read_valid && (!out_valid || out_taken);
+  assign read_fire     = queue_not_empty && (!read_valid || read_to_out);
+  assign fields_rd_en  = read_fire;
+  assign fields_rd_idx = queue_head;
+  assign read_fields   = read_held ? read_hold : rf_rd_fields;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_held  <= 1'b0;
+    end else if (read_fire) begin
+      read_valid <= 1'b1;
+      read_held  <= 1'b0;
+    end else if (read_to_out) begin
+      read_valid <= 1'b0;
+      read_held  <= 1'b0;
+    end else if (read_valid) begin
+      read_held <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_fire) read_idx <= queue_head;
+    if (read_valid && !read_to_out && !read_held) read_hold <= rf_rd_fields;
+  end
+
+  // INSTALL OUTPUT
+  install_t out_install;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid   <= 1'b0;
+      out_has_err <= 1'b0;
+    end else if (read_to_out) begin
+      out_valid   <= 1'b1;
+      out_has_err <= (go_state_q[read_idx] == GO_ERR) || poison_q[read_idx];
+    end else if (out_taken) begin
+      out_valid   <= 1'b0;
+      out_has_err <= 1'b0;
+    end
+  end
+
+  // Poison is only meaningful when data was expected.
+  always_ff @(posedge clk) begin
+    if (read_to_out) begin
+      out_install <= '{
+          rd_trk: read_idx,
+          line: read_fields.line,
+          way: read_fields.way,
+          go_state: go_state_q[read_idx],
+          poison: poison_q[read_idx] && !no_data_q[read_idx],
+          orphan: 1'b0,
+          kind: read_fields.kind,
+          full: read_fields.full,
+          port: read_fields.port,
+          rob_slot: read_fields.rob_slot,
+          wbuf_idx: read_fields.wbuf_idx,
+          burst: read_fields.burst
+      };
+    end
+  end
+
+  // An install that carries an error waits until the error slot is free, so no event is lost.
+  assign install_valid = out_valid && (!out_has_err || !err_valid);
+  assign install       = out_install;
+  assign out_taken     = install_valid && install_ready;
+
+  // ERROR SLOT
+  logic       err_go_pending;
+  logic       err_poison_pending;
+  cqid_t      err_cqid;
+  line_addr_t err_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_go_pending     <= 1'b0;
+      err_poison_pending <= 1'b0;
+    end else if (out_taken && out_has_err) begin
+      err_go_pending     <= (out_install.go_state == GO_ERR);
+      err_poison_pending <= out_install.poison;
+    end else if (err_taken) begin
+      if (err_go_pending) begin
+        err_go_pending <= 1'b0;
+      end else begin
+        err_poison_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_taken && out_has_err) begin
+      err_cqid <= rd_cqid(bank_t'(Bank), out_install.rd_trk);
+      err_line <= out_install.line;
+    end
+  end
+
+  assign err_valid = err_go_pending || err_poison_pending;
+  assign err = '{err_class: err_go_pending ? ERR_GO_ERR : ERR_POISON_RECEIVED, tag: err_cqid, line: err_line};
+
+  // FILL BUFFER
+  // Two one-port copies with a location bit per entry give one read and one write per cycle. The
+  // write goes to the copy that the read does not use, and the location bit follows it.
+  logic                    fill_read_q;
+  rd_trk_t                 fill_read_idx_q;
+  logic                    fill_read_copy;
+  logic                    fill_read_copy_q;
+  logic                    fill_write_copy;
+  logic       [NumTrk-1:0] fill_location_q;
+  line_data_t              fill_copy_rdata  [NumFillCopies];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_read_q     <= 1'b0;
+      fill_location_q <= '0;
+    end else begin
+      fill_read_q <= fill_rd_valid;
+      if (data_valid) fill_location_q[data_idx] <= fill_write_copy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_rd_valid) fill_read_idx_q <= fill_rd_idx;
+    if (fill_read_q) fill_read_copy_q <= fill_read_copy;
+  end
+
+  assign fill_read_copy  = fill_location_q[fill_read_idx_q];
+  assign fill_write_copy = fill_read_q ? !fill_read_copy : 1'b0;
+
+  for (genvar copy = 0; copy < NumFillCopies; copy++) begin : g_fill_copy
+    logic read_here;
+    logic write_here;
+
+    assign read_here  = fill_read_q && (fill_read_copy == 1'(copy));
+    assign write_here = data_valid && (fill_write_copy == 1'(copy));
+
+    iny_sram_1p #(
+        .Depth(NumTrk),
+        .Width(LineBits)
+    ) u_fill (
+        .clk  (clk),
+        .ce   (read_here || write_here),
+        .we   (write_here),
+        .addr (write_here ? data_idx : fill_read_idx_q),
+        .wdata(data),
+        .rdata(fill_copy_rdata[copy])
+    );
+  end
+
+  assign fill_rd_data = fill_copy_rdata[fill_read_copy_q];
+
+endmodule
