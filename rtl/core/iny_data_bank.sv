@@ -1,0 +1,391 @@
+// One data-array bank: in-order op queue, SECDED array pipeline and output queue.
+module iny_data_bank
+  import iny_pkg::*;
+#(
+    parameter int unsigned IdxW = RobW
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // data ops from the tag bank
+    input  logic     op_valid,
+    input  data_op_t op,
+    output logic     op_credit,
+
+    // port write-buffer reads, granted per port by iny_data
+    output logic       wbuf_req,
+    output port_t      wbuf_port,
+    output wbuf_idx_t  wbuf_idx,
+    input  logic       wbuf_gnt,
+    input  line_data_t wbuf_rd_data[NumPorts],
+    input  line_strb_t wbuf_rd_strb[NumPorts],
+
+    // port write-buffer releases
+    output logic      free_req,
+    output port_t     free_port,
+    output wbuf_idx_t free_idx,
+    input  logic      free_gnt,
+
+    // fill buffer reads
+    output logic       fill_rd_valid,
+    output rd_trk_t    fill_rd_idx,
+    input  line_data_t fill_rd_data,
+
+    // output line towards the return network
+    output logic                  out_port_valid,
+    output logic                  out_wt_valid,
+    output logic                  out_snp_valid,
+    output port_t                 out_port,
+    output logic       [IdxW-1:0] out_idx,
+    output line_data_t            out_data,
+    output line_strb_t            out_byte_en,
+    output logic                  out_error,
+    output logic                  out_poison,
+    input  logic                  out_pop,
+
+    // ECC events
+    output logic       ecc_corrected,
+    output logic       ecc_error,
+    output line_addr_t ecc_line
+);
+
+  localparam int unsigned WordsPerLine = LineBits / 64;
+  localparam int unsigned ArrayW = LineBits + EccBits;
+  localparam int unsigned ArrayDepth = SetsPerBank * NumWays;
+  localparam int unsigned ArrayAddrW = SetW + WayW;
+  localparam int unsigned OutDepth = 4;  // covers the three cycles from issue to the first pop
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  typedef enum logic [1:0] {
+    DEST_NONE,
+    DEST_PORT,
+    DEST_WRITE_TRACKER,
+    DEST_SNOOP
+  } dest_e;
+
+  typedef struct packed {
+    dest_e                 dest;
+    port_t                 port;
+    logic [IdxW-1:0]       idx;
+    logic                  reads_array;
+    logic                  fetch_wbuf;
+    logic                  fetch_fill;
+    logic                  mask_all;      // write data covers the whole line
+    logic                  strobe_bytes;  // output byte enables are the write strobes
+    logic                  writes_array;
+    logic                  force_error;
+    logic                  fill_poison;
+    logic [ArrayAddrW-1:0] addr;
+    line_addr_t            line;
+  } stage_t;
+
+  typedef struct packed {
+    dest_e           dest;
+    port_t           port;
+    logic [IdxW-1:0] idx;
+    line_data_t      data;
+    line_strb_t      byte_en;
+    logic            error;
+    logic            poison;
+  } out_line_t;
+
+  // The pipeline has no back-pressure after issue, so the fetches must land in the merge stage.
+  if (WbufReadLatency != 2 || FillReadLatency != 2) begin : g_bad_latency
+    $error("iny_data_bank expects WbufReadLatency and FillReadLatency of 2");
+  end
+
+  // OP QUEUE
+  data_op_t head;
+  logic     head_valid;
+  logic     issue;
+
+  iny_fifo #(
+      .Depth(DataQueueDepth),
+      .Width($bits(data_op_t))
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (op_valid),
+      .push_data(op),
+      .pop      (issue),
+      .head     (head),
+      .not_empty(head_valid),
+      // The tag bank credits bound the occupancy, so full and count stay open.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign op_credit = issue;
+
+  // OP DECODE
+  stage_t head_ctl;
+
+  always_comb begin
+    head_ctl      = '0;
+    head_ctl.port = head.port;
+    head_ctl.addr = {head.set, head.way};
+    head_ctl.line = head.line;
+    head_ctl.idx  = IdxW'(head.rob_slot);
+    case (head.kind)
+      DOP_READ_PORT: begin
+        head_ctl.dest        = DEST_PORT;
+        head_ctl.reads_array = 1'b1;
+      end
+      DOP_WRITE_PORT: begin
+        head_ctl.reads_array  = !head.full;
+        head_ctl.fetch_wbuf   = 1'b1;
+        head_ctl.mask_all     = head.full;
+        head_ctl.writes_array = 1'b1;
+      end
+      DOP_INSTALL: begin
+        head_ctl.dest         = head.forward ? DEST_PORT : DEST_NONE;
+        head_ctl.fetch_fill   = !(head.merge && head.full);
+        head_ctl.fetch_wbuf   = head.merge;
+        head_ctl.mask_all     = head.full;
+        head_ctl.writes_array = head.write_array;
+        head_ctl.force_error  = head.error;
+        head_ctl.fill_poison  = head.poison && !(head.merge && head.full);
+      end
+      DOP_VICTIM: begin
+        head_ctl.dest        = DEST_WRITE_TRACKER;
+        head_ctl.idx         = IdxW'(head.wr_trk);
+        head_ctl.reads_array = 1'b1;
+      end
+      DOP_SNOOP: begin
+        head_ctl.dest        = DEST_SNOOP;
+        head_ctl.idx         = IdxW'(head.snp_trk);
+        head_ctl.reads_array = 1'b1;
+      end
+      DOP_COPY_WRITE: begin
+        head_ctl.dest         = DEST_WRITE_TRACKER;
+        head_ctl.idx          = IdxW'(head.wr_trk);
+        head_ctl.fetch_wbuf   = 1'b1;
+        head_ctl.strobe_bytes = 1'b1;
+      end
+      DOP_ERROR_PORT: begin
+        head_ctl.dest        = DEST_PORT;
+        head_ctl.force_error = 1'b1;
+      end
+      DOP_RELEASE: begin
+        head_ctl.dest = DEST_NONE;
+      end
+    endcase
+  end
+
+  // ISSUE
+  logic                    decode_valid;
+  stage_t                  decode_ctl;
+  logic                    merge_valid;
+  stage_t                  merge_ctl;
+  logic                    write_valid;
+  logic   [ArrayAddrW-1:0] write_addr;
+  logic   [    ArrayW-1:0] write_word;
+  logic   [ OutCountW-1:0] out_reserved;
+  logic                    raw_hazard;
+  logic                    out_room;
+  logic                    issue_ok;
+  logic                    head_free;
+  logic                    array_read;
+
+  // A read must not pass a write to the same word that is still in the pipeline.
+  assign raw_hazard = (decode_valid && decode_ctl.writes_array && (decode_ctl.addr == head_ctl.addr)) ||
+      (merge_valid && merge_ctl.writes_array && (merge_ctl.addr == head_ctl.addr));
+
+  assign out_room = (out_reserved < OutCountW'(OutDepth));
+  assign head_free = (head.kind == DOP_RELEASE);
+
+  // The write stage owns the single array port in its cycle, so reads wait for it.
+  assign issue_ok = head_valid && !(head_ctl.reads_array && (write_valid || raw_hazard)) &&
+      !((head_ctl.dest != DEST_NONE) && !out_room);
+  assign issue = issue_ok && (!head_ctl.fetch_wbuf || wbuf_gnt) && (!head_free || free_gnt);
+  assign array_read = issue && head_ctl.reads_array;
+
+  assign wbuf_req = issue_ok && head_ctl.fetch_wbuf;
+  assign wbuf_port = head.port;
+  assign wbuf_idx = head.wbuf_idx;
+  assign free_req = issue_ok && head_free;
+  assign free_port = head.port;
+  assign free_idx = head.wbuf_idx;
+  assign fill_rd_valid = issue && head_ctl.fetch_fill;
+  assign fill_rd_idx = head.rd_trk;
+
+  // DATA ARRAY
+  logic [ArrayW-1:0] array_rdata;
+
+  iny_sram_1p #(
+      .Depth(ArrayDepth),
+      .Width(ArrayW)
+  ) u_array (
+      .clk  (clk),
+      .ce   (array_read || write_valid),
+      .we   (write_valid),
+      .addr (write_valid ? write_addr : head_ctl.addr),
+      .wdata(write_word),
+      .rdata(array_rdata)
+  );
+
+  // DECODE STAGE
+  line_data_t                    decoded_data;
+  logic       [WordsPerLine-1:0] word_single;
+  logic       [WordsPerLine-1:0] word_double;
+  logic       [WordsPerLine-1:0] word_poison;
+
+  for (genvar word = 0; word < WordsPerLine; word++) begin : g_decode
+    iny_secded_dec u_dec (
+        .data    (array_rdata[word*64+:64]),
+        .check   (array_rdata[LineBits+word*8+:8]),
+        .data_out(decoded_data[word*64+:64]),
+        .single  (word_single[word]),
+        .double  (word_double[word]),
+        .poison  (word_poison[word])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_valid <= 1'b0;
+      merge_valid  <= 1'b0;
+    end else begin
+      decode_valid <= issue && (head.kind != DOP_RELEASE);
+      merge_valid  <= decode_valid;
+    end
+  end
+
+  line_data_t merge_array_data;
+  logic       merge_single;
+  logic       merge_double;
+  logic       merge_stored_poison;
+
+  always_ff @(posedge clk) begin
+    if (issue) decode_ctl <= head_ctl;
+    if (decode_valid) begin
+      merge_ctl           <= decode_ctl;
+      merge_array_data    <= decoded_data;
+      merge_single        <= |word_single;
+      merge_double        <= |word_double;
+      merge_stored_poison <= |word_poison;
+    end
+  end
+
+  // MERGE STAGE
+  line_data_t               merge_base;
+  line_data_t               merge_wbuf_data;
+  line_strb_t               merge_wbuf_strb;
+  line_data_t               merge_mask;
+  line_data_t               merge_data;
+  logic                     merge_poison;
+  logic                     array_poison;
+  logic       [EccBits-1:0] merge_check;
+
+  assign merge_wbuf_data = wbuf_rd_data[merge_ctl.port];
+  assign merge_wbuf_strb = wbuf_rd_strb[merge_ctl.port];
+  assign array_poison = merge_double || merge_stored_poison;
+
+  always_comb begin
+    merge_base = '0;
+    if (merge_ctl.fetch_fill) begin
+      merge_base = fill_rd_data;
+    end else if (merge_ctl.reads_array) begin
+      merge_base = merge_array_data;
+    end
+
+    merge_mask = '0;
+    if (merge_ctl.fetch_wbuf) begin
+      for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+        merge_mask[byte_index*8+:8] = {8{merge_wbuf_strb[byte_index] || merge_ctl.mask_all}};
+      end
+    end
+
+    merge_data   = (merge_base & ~merge_mask) | (merge_wbuf_data & merge_mask);
+    merge_poison = (merge_ctl.reads_array && array_poison) || merge_ctl.fill_poison;
+  end
+
+  // A poisoned line is stored with the poison signature in every word, so it reads back poisoned
+  // after a partial write or an install.
+  for (genvar word = 0; word < WordsPerLine; word++) begin : g_encode
+    iny_secded_enc u_enc (
+        .data  (merge_data[word*64+:64]),
+        .poison(merge_poison),
+        .check (merge_check[word*8+:8])
+    );
+  end
+
+  // WRITE STAGE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+    end else begin
+      write_valid <= merge_valid && merge_ctl.writes_array;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_valid) begin
+      write_addr <= merge_ctl.addr;
+      write_word <= {merge_check, merge_data};
+    end
+  end
+
+  // ECC EVENTS
+  assign ecc_corrected = merge_valid && merge_ctl.reads_array && merge_single && !merge_double;
+  assign ecc_error = merge_valid && merge_ctl.reads_array && merge_double;
+  assign ecc_line = merge_ctl.line;
+
+  // OUTPUT QUEUE
+  out_line_t out_push_line;
+  out_line_t out_head;
+  logic      out_push;
+  logic      out_valid;
+
+  assign out_push = merge_valid && (merge_ctl.dest != DEST_NONE);
+
+  always_comb begin
+    out_push_line.dest = merge_ctl.dest;
+    out_push_line.port = merge_ctl.port;
+    out_push_line.idx = merge_ctl.idx;
+    out_push_line.data = merge_data;
+    out_push_line.byte_en = merge_ctl.strobe_bytes ? merge_wbuf_strb : '1;
+    out_push_line.poison = merge_poison;
+    out_push_line.error = merge_ctl.force_error || merge_poison;
+  end
+
+  iny_fifo #(
+      .Depth(OutDepth),
+      .Width($bits(out_line_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (out_push),
+      .push_data(out_push_line),
+      .pop      (out_pop),
+      .head     (out_head),
+      .not_empty(out_valid),
+      // out_reserved bounds the occupancy, so full and count stay open.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Every op with an output holds a slot from issue until its line is popped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_reserved <= '0;
+    end else begin
+      out_reserved <= out_reserved + OutCountW'(issue && (head_ctl.dest != DEST_NONE)) - OutCountW'(out_pop);
+    end
+  end
+
+  assign out_port_valid = out_valid && (out_head.dest == DEST_PORT);
+  assign out_wt_valid = out_valid && (out_head.dest == DEST_WRITE_TRACKER);
+  assign out_snp_valid = out_valid && (out_head.dest == DEST_SNOOP);
+  assign out_port = out_head.port;
+  assign out_idx = out_head.idx;
+  assign out_data = out_head.data;
+  assign out_byte_en = out_head.byte_en;
+  assign out_error = out_head.error;
+  assign out_poison = out_head.poison;
+
+endmodule
