@@ -102,8 +102,9 @@ module iny_wb_chk
   a_rsp_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[0] |-> busy[rsp_idx[0]]);
 
-  a_rsp_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[1] |-> (rsp_valid[0] && busy[rsp_idx[1]]));
+  // The H2D input routes each lane by CQID, so lane 1 can reach the write trackers without lane 0.
+  a_rsp_lane1_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[1] |-> busy[rsp_idx[1]]);
 
   a_retire_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
