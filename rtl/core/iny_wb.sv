@@ -13,8 +13,8 @@ module iny_wb
           iny_event_if.source   events
 );
 
-  localparam int unsigned CmplLane = NumBanks;  // iny_cmpl_if CmplSrcWb
-  localparam int unsigned ErrLane = 3;  // iny_event_if ErrSrcWb
+  localparam int unsigned CmplLane = CmplSrcWb;
+  localparam int unsigned ErrLane = ErrSrcWb;
   localparam int unsigned HalfTrk = NumWrTrk / 2;
   localparam int unsigned ErrDepth = 16;
   localparam int unsigned ErrPtrW = $clog2(ErrDepth);
@@ -423,9 +423,9 @@ module iny_wb
       .opcode        (opcode),
       .line          (line),
       .issue_take    (issue_take),
-      .req_valid     (d2h.req_valid[NumBanks]),
-      .req           (d2h.req[NumBanks]),
-      .req_ready     (d2h.req_ready[NumBanks]),
+      .req_valid     (d2h.req_valid[ReqSrcWb]),
+      .req           (d2h.req[ReqSrcWb]),
+      .req_ready     (d2h.req_ready[ReqSrcWb]),
       .fwd_ready     (fwd_ready),
       .pull_ready    (pull_ready),
       .pull_uqid     (pull_uqid),
