@@ -122,18 +122,18 @@ package iny_pkg;
   } d2h_req_op_e;
 
   typedef enum logic [2:0] {
-    RSP_I_HIT_I = 3'd0,
-    RSP_V_HIT_V = 3'd1,
+    RSP_I_HIT_I  = 3'd0,
+    RSP_V_HIT_V  = 3'd1,
     RSP_I_HIT_SE = 3'd2,
     RSP_S_HIT_SE = 3'd3,
-    RSP_S_FWD_M = 3'd4,
-    RSP_I_FWD_M = 3'd5
+    RSP_S_FWD_M  = 3'd4,
+    RSP_I_FWD_M  = 3'd5
   } d2h_rsp_op_e;
 
   typedef enum logic [1:0] {
     SNP_DATA = 2'd0,
-    SNP_INV = 2'd1,
-    SNP_CUR = 2'd2
+    SNP_INV  = 2'd1,
+    SNP_CUR  = 2'd2
   } h2d_req_op_e;
 
   typedef enum logic [2:0] {
@@ -147,10 +147,10 @@ package iny_pkg;
   } h2d_rsp_op_e;
 
   typedef enum logic [2:0] {
-    GO_I = 3'd0,
-    GO_S = 3'd1,
-    GO_E = 3'd2,
-    GO_M = 3'd3,
+    GO_I   = 3'd0,
+    GO_S   = 3'd1,
+    GO_E   = 3'd2,
+    GO_M   = 3'd3,
     GO_ERR = 3'd4
   } go_state_e;
 
@@ -176,7 +176,7 @@ package iny_pkg;
   } clean_policy_e;
 
   typedef enum logic [1:0] {
-    AXI_OKAY = 2'b00,
+    AXI_OKAY   = 2'b00,
     AXI_EXOKAY = 2'b01,
     AXI_SLVERR = 2'b10,
     AXI_DECERR = 2'b11
@@ -184,8 +184,8 @@ package iny_pkg;
 
   typedef enum logic [1:0] {
     BURST_FIXED = 2'b00,
-    BURST_INCR = 2'b01,
-    BURST_WRAP = 2'b10
+    BURST_INCR  = 2'b01,
+    BURST_WRAP  = 2'b10
   } axi_burst_e;
 
   // LINE OPERATIONS (port to bank)
@@ -283,6 +283,7 @@ package iny_pkg;
     snp_trk_t snp_trk;
     h2d_req_op_e opcode;
     line_addr_t line;
+    uqid_t uqid;  // for snoop data sent from a write tracker
   } snoop_op_t;
 
   typedef enum logic [1:0] {
@@ -327,10 +328,10 @@ package iny_pkg;
 
   // COMPLETIONS
   typedef struct packed {
-    port_t port;
+    port_t  port;
     burst_t burst;
-    logic error;
-    logic weak_write;  // releases one weak write of the port's fence count
+    logic   error;
+    logic   weak_write;  // releases one weak write of the port's fence count
   } completion_t;
 
   // MAINTENANCE OPERATIONS

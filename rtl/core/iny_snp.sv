@@ -163,7 +163,7 @@ module iny_snp
     );
 
     assign snp.op_valid[b] = not_empty && link_active;
-    assign snp.op[b] = '{head, opcode[head], line[head]};
+    assign snp.op[b] = '{head, opcode[head], line[head], uqid[head]};
   end
 
   // RESPONSE OUTPUT

@@ -1,0 +1,169 @@
+// Assertions for every tag bank.
+module iny_tag_chk
+  import iny_pkg::*;
+  import iny_tag_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // S0
+    input logic    [NumPorts-1:0] port_valid,
+    input logic    [NumPorts-1:0] port_ready,
+    input logic                   rt_install_valid,
+    input logic                   rt_install_ready,
+    input logic                   snp_op_valid,
+    input logic                   snp_op_ready,
+    input logic                   maint_op_valid,
+    input logic                   maint_op_ready,
+    input logic    [         4:0] takes,
+    input credit_t                credits,
+
+    // pipeline
+    input logic s1_valid,
+    input logic s2_valid,
+    input logic s3_valid,
+    input set_t s1_set,
+    input set_t s2_set,
+    input set_t s3_set,
+    input logic s3_takes_credit,
+    input logic dop_valid,
+    input logic state_read,
+    input set_t state_read_set,
+    input logic state_write,
+    input logic tag_read_even,
+    input logic tag_write_even,
+    input logic tag_read_odd,
+    input logic tag_write_odd,
+
+    // trackers
+    input logic                       rt_alloc_valid,
+    input logic                       rt_free_valid,
+    input logic                       wt_alloc_valid,
+    input logic                       wt_alloc_gnt,
+    input wr_trk_t                    wt_alloc_idx,
+    input logic    [RdTrkPerBank-1:0] rt_busy,
+    input logic    [    NumWrTrk-1:0] wt_busy,
+
+    // replay buffer
+    input leave_e       leave,
+    input wait_e        leave_wait,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Wide enough for every wait kind, while a tracker index uses the low bits only.
+    input wait_idx_t    leave_wait_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         replay_alloc,
+    input entry_count_t free_count
+);
+
+  // ARBITRATION
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(takes));
+
+  a_port_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (port_ready & ~port_valid) == '0);
+
+  a_port_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_ready));
+
+  a_install_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_install_ready |-> rt_install_valid);
+
+  a_snoop_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_op_ready |-> snp_op_valid);
+
+  a_maint_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_op_ready |-> maint_op_valid);
+
+  // SET HAZARD
+  a_set_hazard_12 :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s2_valid) |-> (s1_set != s2_set));
+
+  a_set_hazard_13 :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s3_valid) |-> (s1_set != s3_set));
+
+  a_set_hazard_23 :
+  assert property (@(posedge clk) disable iff (!rst_n) (s2_valid && s3_valid) |-> (s2_set != s3_set));
+
+  // ARRAY PORTS
+  // The state word read in S0 must never be the one S3 writes in the same cycle.
+  a_state_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_read && state_write) |-> (state_read_set != s3_set));
+
+  a_tag_port_even :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_read_even && tag_write_even));
+
+  a_tag_port_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_read_odd && tag_write_odd));
+
+  // DATA-QUEUE CREDITS
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= credit_t'(DataQueueDepth));
+
+  a_push_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) dop_valid |-> s3_takes_credit);
+
+  // TRACKER ALLOCATION
+  a_rt_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_alloc_valid |-> rt_free_valid);
+
+  a_wt_alloc_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_alloc_valid |-> wt_alloc_gnt);
+
+  // REPLAY BUFFER
+  // A new op that parks always finds a free entry
+  a_replay_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_alloc |-> (free_count != '0));
+
+  // No op parks on a free tracker. The write tracker allocated in the same cycle counts as busy.
+  a_park_rt_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_RT) |-> rt_busy[rd_trk_t'(leave_wait_idx)]);
+
+  a_park_wt_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_WT && !(wt_alloc_valid && wr_trk_t'(leave_wait_idx) == wt_alloc_idx))
+      |-> wt_busy[wr_trk_t'(leave_wait_idx)]);
+
+endmodule
+
+bind iny_tag_bank iny_tag_chk u_tag_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_valid      (port_valid),
+    .port_ready      (port_ready),
+    .rt_install_valid(rt_install_valid),
+    .rt_install_ready(rt_install_ready),
+    .snp_op_valid    (snp_op_valid),
+    .snp_op_ready    (snp_op_ready),
+    .maint_op_valid  (maint_op_valid),
+    .maint_op_ready  (maint_op_ready),
+    .takes           ({take_snoop, take_install, take_replay, take_maint, take_port}),
+    .credits         (credits),
+    .s1_valid        (s1_valid),
+    .s2_valid        (s2_valid),
+    .s3_valid        (s3_valid),
+    .s1_set          (s1_op.set),
+    .s2_set          (s2_op.set),
+    .s3_set          (s3_op.set),
+    .s3_takes_credit (s3_valid && s3_op.src != iny_tag_pkg::SRC_MAINT),
+    .dop_valid       (dop_valid),
+    .state_read      (s0_valid),
+    .state_read_set  (s0_op.set),
+    .state_write     (state_write),
+    .tag_read_even   (g_tag_half[0].read),
+    .tag_write_even  (g_tag_half[0].write),
+    .tag_read_odd    (g_tag_half[1].read),
+    .tag_write_odd   (g_tag_half[1].write),
+    .rt_alloc_valid  (rt_alloc_valid),
+    .rt_free_valid   (rt_free_valid),
+    .wt_alloc_valid  (wt_alloc_valid),
+    .wt_alloc_gnt    (wt_alloc_gnt),
+    .wt_alloc_idx    (wt_alloc_idx),
+    .rt_busy         (rt_busy),
+    .wt_busy         (wt_busy),
+    .leave           (s3_valid ? leave : iny_tag_pkg::LEAVE_NONE),
+    .leave_wait      (leave_wait),
+    .leave_wait_idx  (leave_wait_idx),
+    .replay_alloc    (u_replay.alloc),
+    .free_count      (free_count)
+);

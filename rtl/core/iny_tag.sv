@@ -1,0 +1,126 @@
+// Tag unit: the hashed tag banks and their share of the vector interfaces.
+module iny_tag
+  import iny_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    iny_lineop_if.bank lineop,
+    iny_dataop_if.bank dataop,
+    iny_rt_if.bank     rt,
+    iny_wt_if.bank     wt,
+    iny_snp_if.bank    snp,
+    iny_maint_if.bank  maint,
+    iny_cmpl_if.source cmpl,
+    iny_csr_if.unit    csr,
+    iny_event_if.bank  events
+);
+
+  // PORT STEERING
+  bank_t port_bank[NumPorts];
+  logic [NumBanks-1:0][NumPorts-1:0] bank_port_valid;
+  logic [NumBanks-1:0][NumPorts-1:0] bank_port_ready;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic [NumBanks-1:0] ready_by_bank;
+    assign port_bank[p] = bank_of(lineop.op[p].line);
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      assign bank_port_valid[b][p] = lineop.valid[p] && (port_bank[p] == bank_t'(b));
+      assign ready_by_bank[b] = bank_port_ready[b][p];
+    end
+    assign lineop.ready[p] = |ready_by_bank;
+  end
+
+  // BANKS
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic cmpl_valid;
+    completion_t cmpl_payload;
+
+    iny_tag_bank #(
+        .Bank(b)
+    ) u_bank (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .port_valid        (bank_port_valid[b]),
+        .port_op           (lineop.op),
+        .port_ready        (bank_port_ready[b]),
+        .dop_valid         (dataop.valid[b]),
+        .dop               (dataop.op[b]),
+        .dop_credit        (dataop.credit[b]),
+        .rt_lookup_valid   (rt.lookup_valid[b]),
+        .rt_lookup_line    (rt.lookup_line[b]),
+        .rt_match_valid    (rt.match_valid[b]),
+        .rt_match_idx      (rt.match_idx[b]),
+        .rt_busy           (rt.busy[b*RdTrkPerBank+:RdTrkPerBank]),
+        .rt_go_received    (rt.go_received[b*RdTrkPerBank+:RdTrkPerBank]),
+        .rt_free_valid     (rt.free_valid[b]),
+        .rt_alloc_valid    (rt.alloc_valid[b]),
+        .rt_alloc          (rt.alloc[b]),
+        .rt_install_valid  (rt.install_valid[b]),
+        .rt_install_ready  (rt.install_ready[b]),
+        .rt_install        (rt.install[b]),
+        .rt_retire_valid   (rt.retire_valid[b]),
+        .rt_retire_idx     (rt.retire_idx[b]),
+        .wt_lookup_valid   (wt.lookup_valid[b]),
+        .wt_lookup_line    (wt.lookup_line[b]),
+        .wt_match_valid    (wt.match_valid[b]),
+        .wt_match_idx      (wt.match_idx[b]),
+        .wt_busy           (wt.busy),
+        .wt_retiring       (wt.retiring),
+        .wt_is_evict       (wt.is_evict),
+        .wt_is_dirty       (wt.is_dirty),
+        .wt_req_issued     (wt.req_issued),
+        .wt_pull_committed (wt.pull_committed),
+        .wt_data_left      (wt.data_left),
+        .wt_alloc_req      (wt.alloc_req[b]),
+        .wt_alloc_req_weak (wt.alloc_req_weak[b]),
+        .wt_alloc_gnt      (wt.alloc_gnt[b]),
+        .wt_alloc_idx      (wt.alloc_idx),
+        .wt_alloc_valid    (wt.alloc_valid[b]),
+        .wt_alloc          (wt.alloc[b]),
+        .wt_snoop_valid    (wt.snoop_valid[b]),
+        .wt_snoop_idx      (wt.snoop_idx[b]),
+        .wt_snoop_cancel   (wt.snoop_cancel[b]),
+        .wt_snoop_take_data(wt.snoop_take_data[b]),
+        .wt_snoop_uqid     (wt.snoop_uqid[b]),
+        .snp_op_valid      (snp.op_valid[b]),
+        .snp_op            (snp.op[b]),
+        .snp_op_ready      (snp.op_ready[b]),
+        .snp_result_valid  (snp.result_valid[b]),
+        .snp_result        (snp.result[b]),
+        .maint_op_valid    (maint.op_valid[b]),
+        .maint_op          (maint.op[b]),
+        .maint_op_ready    (maint.op_ready[b]),
+        .clf_lookup_valid  (maint.lookup_valid[b]),
+        .clf_lookup_line   (maint.lookup_line[b]),
+        .clf_match_valid   (maint.match_valid[b]),
+        .clf_match_idx     (maint.match_idx[b]),
+        .clf_retiring      (maint.clf_retiring),
+        .clf_alloc_valid   (maint.clf_alloc_valid[b]),
+        .clf_alloc_line    (maint.clf_alloc_line[b]),
+        .clf_alloc_port    (maint.clf_alloc_port[b]),
+        .clf_alloc_burst   (maint.clf_alloc_burst[b]),
+        .bank_idle         (maint.bank_idle[b]),
+        .cmpl_valid        (cmpl_valid),
+        .cmpl              (cmpl_payload),
+        .ctrl              (csr.ctrl),
+        .link_active       (csr.link_active),
+        .flush_hold        (csr.flush_hold),
+        .ev_lookup         (events.lookup[b]),
+        .ev_hit            (events.hit[b]),
+        .ev_miss           (events.miss[b]),
+        .ev_eviction       (events.eviction[b])
+    );
+
+    // Lanes 0..NumBanks-1 of the completion interface belong to the banks.
+    assign cmpl.valid[b] = cmpl_valid;
+    assign cmpl.cmpl[b]  = cmpl_payload;
+  end
+
+  // CLFlush trackers are not allocated until the flush operations are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_clflush;
+  assign unused_clflush = ^{maint.clf_busy, maint.clf_free_valid, maint.clf_free_idx};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,508 @@
+// S3 decision of one tag bank: what each op does to the line, the trackers, the data bank and the replay buffer.
+module iny_tag_decide
+  import iny_pkg::*;
+  import iny_tag_pkg::*;
+#(
+    parameter int unsigned Bank = 0
+) (
+    input logic valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The pipeline op and the control word carry fields for other stages and units.
+    input bank_op_t op,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // lookup from S2
+    input logic        hit,           // line in S, E or M
+    input way_t        hit_way,
+    input line_state_e hit_state,
+    input logic        pending,       // line in P
+    input logic        victim_valid,
+    input way_t        victim_way,
+    input line_state_e victim_state,
+    input tag_t        victim_tag,
+
+    // same-line trackers with their live flags
+    input logic     rt_match,
+    input rd_trk_t  rt_idx,
+    input logic     rt_busy,
+    input logic     rt_go_received,
+    input logic     wt_match,
+    input wr_trk_t  wt_idx,
+    input logic     wt_dropped,         // matched tracker retired in flight
+    input logic     wt_busy,
+    input logic     wt_is_evict,
+    input logic     wt_is_dirty,
+    input logic     wt_req_issued,
+    input logic     wt_pull_committed,
+    input logic     wt_data_left,
+    input logic     clf_match,
+    input clf_trk_t clf_idx,
+    input logic     clf_dropped,
+    input logic     tail_valid,         // older parked op of the line
+    input entry_t   tail_entry,
+
+    // resources
+    input logic    rt_free_valid,
+    input logic    wt_gnt,
+    input wr_trk_t wt_gnt_idx,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_ctrl_t ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic link_active,
+
+    // array writes
+    output logic        state_write,
+    output state_word_t state_mask,
+    output state_word_t state_data,
+    output logic        tag_write,    // new tag into victim_way
+
+    // trackers
+    output logic      rt_alloc_valid,
+    output rd_alloc_t rt_alloc,
+    output logic      rt_retire_valid,
+    output rd_trk_t   rt_retire_idx,
+    output logic      wt_alloc_valid,
+    output wr_alloc_t wt_alloc,
+    output logic      wt_snoop_valid,
+    output wr_trk_t   wt_snoop_idx,
+    output logic      wt_snoop_cancel,
+    output logic      wt_snoop_take_data,
+
+    // results
+    output logic          dop_valid,
+    output data_op_t      dop,
+    output logic          snoop_valid,
+    output snoop_result_t snoop_result,
+    output logic          cmpl_valid,
+    output completion_t   cmpl,
+
+    // replay buffer
+    output leave_e    leave,
+    output wait_e     leave_wait,
+    output wait_idx_t leave_wait_idx,
+    output logic      leave_chain,
+
+    // perf events
+    output logic ev_lookup,
+    output logic ev_hit,
+    output logic ev_miss,
+    output logic ev_eviction
+);
+
+  clean_policy_e policy;
+  line_addr_t victim_line;
+  logic victim_present;
+  logic victim_leaves;
+  logic victim_has_data;
+  d2h_req_op_e victim_opcode;
+  logic hit_dirty;
+  logic hit_clean;
+  logic hit_leaves;
+  logic hit_has_data;
+  d2h_req_op_e hit_evict_opcode;
+  logic rt_conflict;
+  logic wt_conflict;
+  logic write_class;
+
+  // line state and PLRU updates merged into one masked write
+  logic way_write;
+  way_t way_index;
+  line_state_e way_state;
+  logic plru_write;
+  way_t plru_way;
+  logic clear_set;
+
+  // CLEAN VICTIM POLICY
+  assign policy = (ctrl.clean_policy == CLEAN_EVICT_NO_DATA || ctrl.clean_policy == CLEAN_EVICT) ?
+      ctrl.clean_policy : CLEAN_SILENT;
+
+  function automatic d2h_req_op_e evict_opcode(line_state_e state);
+    if (state == LINE_M) return D2H_DIRTY_EVICT;
+    if (policy == CLEAN_EVICT) return D2H_CLEAN_EVICT;
+    return D2H_CLEAN_EVICT_NO_DATA;
+  endfunction
+
+  // VICTIM AND HIT LINE
+  assign victim_line = line_of(bank_t'(Bank), op.set, victim_tag);
+  assign victim_present = (victim_state == LINE_S) || (victim_state == LINE_E) || (victim_state == LINE_M);
+  assign victim_leaves = (victim_state == LINE_M) || (victim_present && policy != CLEAN_SILENT);
+  assign victim_has_data = (victim_state == LINE_M) || (victim_present && policy == CLEAN_EVICT);
+  assign victim_opcode = evict_opcode(victim_state);
+
+  assign hit_dirty = hit && (hit_state == LINE_M);
+  assign hit_clean = hit && (hit_state == LINE_S || hit_state == LINE_E);
+  assign hit_leaves = hit_dirty || (hit_clean && policy != CLEAN_SILENT);
+  assign hit_has_data = hit_dirty || (hit_clean && policy == CLEAN_EVICT);
+  assign hit_evict_opcode = evict_opcode(hit_state);
+
+  assign rt_conflict = rt_match && rt_busy;
+  assign wt_conflict = wt_match && wt_busy;
+  assign write_class = (op.kind == LOP_WR_OWN) || (op.kind == LOP_WR_WEAK) || (op.kind == LOP_WR_STRONG);
+
+  always_comb begin
+    way_write = 1'b0;
+    way_index = '0;
+    way_state = LINE_I;
+    plru_write = 1'b0;
+    plru_way = '0;
+    clear_set = 1'b0;
+    tag_write = 1'b0;
+    rt_alloc_valid = 1'b0;
+    rt_alloc = '0;
+    rt_retire_valid = 1'b0;
+    rt_retire_idx = op.rd_trk;
+    wt_alloc_valid = 1'b0;
+    wt_alloc = '0;
+    wt_snoop_valid = 1'b0;
+    wt_snoop_idx = wt_idx;
+    wt_snoop_cancel = 1'b0;
+    wt_snoop_take_data = 1'b0;
+    dop_valid = 1'b0;
+    dop = '0;
+    dop.line = op.line;
+    dop.set = op.set;
+    dop.port = op.port;
+    dop.rob_slot = op.rob_slot;
+    dop.wbuf_idx = op.wbuf_idx;
+    dop.full = op.full;
+    dop.snp_trk = op.snp_trk;
+    snoop_valid = 1'b0;
+    snoop_result = '0;
+    snoop_result.snp_trk = op.snp_trk;
+    snoop_result.rsp = RSP_I_HIT_I;
+    snoop_result.source = SNP_SRC_NONE;
+    cmpl_valid = 1'b0;
+    cmpl = '0;
+    cmpl.port = op.port;
+    cmpl.burst = op.burst;
+    cmpl.weak_write = (op.kind == LOP_WR_WEAK);
+    leave = LEAVE_NONE;
+    leave_wait = WAIT_NONE;
+    leave_wait_idx = '0;
+    leave_chain = 1'b0;
+    ev_lookup = 1'b0;
+    ev_hit = 1'b0;
+    ev_miss = 1'b0;
+    ev_eviction = 1'b0;
+
+    if (valid) begin
+      unique case (op.src)
+
+        // AXI LINE OPERATIONS
+        SRC_PORT: begin
+          leave = LEAVE_DONE;
+
+          if (!link_active) begin
+            // Link down: answer with an error and allocate nothing.
+            ev_lookup = 1'b1;
+            if (op.kind == LOP_READ) begin
+              dop_valid = 1'b1;
+              dop.kind  = DOP_ERROR_PORT;
+            end else begin
+              cmpl_valid = 1'b1;
+              cmpl.error = 1'b1;
+              if (write_class) begin
+                dop_valid = 1'b1;
+                dop.kind  = DOP_RELEASE;
+              end
+            end
+
+          end else if (!op.replay && tail_valid) begin
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_ENTRY;
+            leave_chain = 1'b1;
+            leave_wait_idx = wait_idx_t'(tail_entry);
+
+          end else if (rt_conflict) begin
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_RT;
+            leave_wait_idx = wait_idx_t'(rt_idx);
+
+          end else if (wt_dropped || clf_dropped) begin
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_NONE;
+
+          end else if (wt_conflict) begin
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_WT;
+            leave_wait_idx = wait_idx_t'(wt_idx);
+
+          end else if (clf_match) begin
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_CLF;
+            leave_wait_idx = wait_idx_t'(clf_idx);
+
+          end else if (pending) begin
+            // Fill pending with no tracker found: wait for the bank's next install.
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_RT_FREE;
+
+          end else if (op.kind == LOP_READ && hit) begin
+            ev_lookup = 1'b1;
+            ev_hit = 1'b1;
+            plru_write = 1'b1;
+            plru_way = hit_way;
+            dop_valid = 1'b1;
+            dop.kind = DOP_READ_PORT;
+            dop.way = hit_way;
+
+          end else if (op.kind == LOP_WR_OWN && hit && (hit_state == LINE_M || hit_state == LINE_E)) begin
+            ev_lookup = 1'b1;
+            ev_hit = 1'b1;
+            way_write = 1'b1;
+            way_index = hit_way;
+            way_state = LINE_M;
+            plru_write = 1'b1;
+            plru_way = hit_way;
+            dop_valid = 1'b1;
+            dop.kind = DOP_WRITE_PORT;
+            dop.way = hit_way;
+            cmpl_valid = 1'b1;
+
+          end else if (op.kind == LOP_WR_OWN && hit) begin
+            // Upgrade of an S copy: the way goes to P and keeps its tag.
+            if (!rt_free_valid) begin
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_RT_FREE;
+            end else begin
+              ev_lookup = 1'b1;
+              ev_hit = 1'b1;
+              way_write = 1'b1;
+              way_index = hit_way;
+              way_state = LINE_P;
+              plru_write = 1'b1;
+              plru_way = hit_way;
+              rt_alloc_valid = 1'b1;
+              rt_alloc.opcode = op.full ? D2H_RD_OWN_NO_DATA : D2H_RD_OWN;
+              rt_alloc.way = hit_way;
+            end
+
+          end else if (op.kind == LOP_READ || op.kind == LOP_WR_OWN) begin
+            // Miss: P in the victim way, read tracker, and the victim leaves.
+            if (!victim_valid || !rt_free_valid) begin
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_RT_FREE;
+            end else if (victim_leaves && !wt_gnt) begin
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_WT_FREE;
+            end else begin
+              ev_lookup = 1'b1;
+              ev_miss = 1'b1;
+              ev_eviction = victim_present;
+              tag_write = 1'b1;
+              way_write = 1'b1;
+              way_index = victim_way;
+              way_state = LINE_P;
+              plru_write = 1'b1;
+              plru_way = victim_way;
+              rt_alloc_valid = 1'b1;
+              rt_alloc.way = victim_way;
+              if (op.kind == LOP_WR_OWN) begin
+                rt_alloc.opcode = op.full ? D2H_RD_OWN_NO_DATA : D2H_RD_OWN;
+              end else begin
+                rt_alloc.opcode = ctrl.rd_shared ? D2H_RD_SHARED : D2H_RD_ANY;
+              end
+              if (victim_leaves) begin
+                wt_alloc_valid = 1'b1;
+                wt_alloc.opcode = victim_opcode;
+                wt_alloc.line = victim_line;
+                wt_alloc.victim = 1'b1;
+                wt_alloc.has_data = victim_has_data;
+              end
+              if (victim_has_data) begin
+                dop_valid = 1'b1;
+                dop.kind = DOP_VICTIM;
+                dop.line = victim_line;
+                dop.way = victim_way;
+                dop.wr_trk = wt_gnt_idx;
+              end
+            end
+
+          end else if (op.kind == LOP_WR_WEAK || op.kind == LOP_WR_STRONG) begin
+            if (!wt_gnt) begin
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_WT_FREE;
+            end else if (hit_leaves) begin
+              // Evict the line first, then wait on that evict and come back as a miss.
+              ev_eviction = 1'b1;
+              way_write = 1'b1;
+              way_index = hit_way;
+              way_state = LINE_I;
+              wt_alloc_valid = 1'b1;
+              wt_alloc.opcode = hit_evict_opcode;
+              wt_alloc.line = op.line;
+              wt_alloc.victim = 1'b1;
+              wt_alloc.has_data = hit_has_data;
+              if (hit_has_data) begin
+                dop_valid = 1'b1;
+                dop.kind = DOP_VICTIM;
+                dop.way = hit_way;
+                dop.wr_trk = wt_gnt_idx;
+              end
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_WT;
+              leave_wait_idx = wait_idx_t'(wt_gnt_idx);
+            end else begin
+              ev_lookup = 1'b1;
+              ev_hit = hit_clean;
+              ev_miss = !hit_clean;
+              ev_eviction = hit_clean;
+              way_write = hit_clean;
+              way_index = hit_way;
+              way_state = LINE_I;
+              wt_alloc_valid = 1'b1;
+              if (op.kind == LOP_WR_WEAK) begin
+                wt_alloc.opcode = op.full ? D2H_WO_WR_INV_F : D2H_WO_WR_INV;
+              end else begin
+                wt_alloc.opcode = op.full ? D2H_ITOM_WR : D2H_WR_INV;
+              end
+              wt_alloc.line = op.line;
+              wt_alloc.has_data = 1'b1;
+              wt_alloc.complete = 1'b1;
+              wt_alloc.weak_write = (op.kind == LOP_WR_WEAK);
+              wt_alloc.port = op.port;
+              wt_alloc.burst = op.burst;
+              dop_valid = 1'b1;
+              dop.kind = DOP_COPY_WRITE;
+              dop.wr_trk = wt_gnt_idx;
+            end
+
+          end else begin
+            // Flush-class writes complete with an error until CLFlush trackers are allocated here.
+            ev_lookup  = 1'b1;
+            cmpl_valid = 1'b1;
+            cmpl.error = 1'b1;
+          end
+
+          rt_alloc.line = op.line;
+          rt_alloc.kind = op.kind;
+          rt_alloc.full = op.full;
+          rt_alloc.port = op.port;
+          rt_alloc.rob_slot = op.rob_slot;
+          rt_alloc.wbuf_idx = op.wbuf_idx;
+          rt_alloc.burst = op.burst;
+        end
+
+        // INSTALLS
+        SRC_INSTALL: begin
+          way_write = 1'b1;
+          way_index = op.way;
+          way_state = LINE_I;
+          if (!op.orphan) begin
+            unique case (op.go_state)
+              GO_M: way_state = LINE_M;
+              GO_E: way_state = (op.kind == LOP_WR_OWN) ? LINE_M : LINE_E;
+              GO_S: way_state = LINE_S;
+              default: way_state = LINE_I;
+            endcase
+          end
+          dop_valid = 1'b1;
+          dop.kind = DOP_INSTALL;
+          dop.way = op.way;
+          dop.rd_trk = op.rd_trk;
+          dop.poison = op.poison;
+          dop.write_array = (way_state != LINE_I);
+          dop.forward = (op.kind == LOP_READ) && !op.orphan;
+          dop.merge = (op.kind == LOP_WR_OWN);
+          dop.error = (op.go_state == GO_ERR);
+          cmpl_valid = (op.kind == LOP_WR_OWN) && !op.orphan;
+          cmpl.error = (op.go_state != GO_M) && (op.go_state != GO_E);
+          cmpl.weak_write = 1'b0;
+          rt_retire_valid = 1'b1;
+        end
+
+        // SNOOPS
+        SRC_SNOOP: begin
+          leave = LEAVE_DONE;
+          snoop_valid = 1'b1;
+
+          if (wt_conflict) begin
+            wt_snoop_valid = 1'b1;
+            if (wt_is_evict && !wt_req_issued) begin
+              wt_snoop_cancel = 1'b1;
+              wt_snoop_take_data = wt_is_dirty;
+              snoop_result.rsp = wt_is_dirty ? RSP_I_FWD_M : RSP_I_HIT_SE;
+            end else if (wt_is_dirty && !wt_pull_committed && !wt_data_left) begin
+              wt_snoop_take_data = 1'b1;
+              snoop_result.rsp   = RSP_I_FWD_M;
+            end else if (wt_is_evict && !wt_is_dirty) begin
+              snoop_result.rsp = RSP_I_HIT_SE;
+            end
+            if (wt_snoop_take_data) snoop_result.source = SNP_SRC_WRITE_TRACKER;
+
+          end else if (rt_conflict && rt_go_received && link_active) begin
+            // GO seen but the install is still to come: answer after it.
+            snoop_valid = 1'b0;
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_RT;
+            leave_wait_idx = wait_idx_t'(rt_idx);
+
+          end else if (hit && !clf_match) begin
+            way_index = hit_way;
+            way_state = hit_state;
+            unique case (hit_state)
+              LINE_M: begin
+                snoop_result.source = SNP_SRC_ARRAY;
+                dop_valid = 1'b1;
+                dop.kind = DOP_SNOOP;
+                dop.way = hit_way;
+                way_write = 1'b1;
+                if (op.snp_opcode == SNP_DATA) begin
+                  snoop_result.rsp = RSP_S_FWD_M;
+                  way_state = LINE_S;
+                end else begin
+                  snoop_result.rsp = RSP_I_FWD_M;
+                  way_state = LINE_I;
+                end
+              end
+              default: begin
+                unique case (op.snp_opcode)
+                  SNP_INV: begin
+                    snoop_result.rsp = RSP_I_HIT_SE;
+                    way_write = 1'b1;
+                    way_state = LINE_I;
+                  end
+                  SNP_DATA: begin
+                    snoop_result.rsp = RSP_S_HIT_SE;
+                    way_write = (hit_state == LINE_E);
+                    way_state = LINE_S;
+                  end
+                  default: snoop_result.rsp = RSP_V_HIT_V;
+                endcase
+              end
+            endcase
+          end
+        end
+
+        // MAINTENANCE
+        SRC_MAINT: begin
+          clear_set = (op.mop == MOP_INVALIDATE);
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // STATE WORD WRITE
+  always_comb begin
+    state_mask = '0;
+    state_data = '0;
+    if (way_write) begin
+      state_mask[way_index*StateW+:StateW] = '1;
+      state_data[way_index*StateW+:StateW] = way_state;
+    end
+    if (plru_write) begin
+      state_mask[PlruLsb+:PlruW] = plru_touch_mask(plru_way);
+      state_data[PlruLsb+:PlruW] = plru_touch_bits(plru_way);
+    end
+    if (clear_set) begin
+      state_mask = '1;
+      state_data = '0;
+    end
+  end
+
+  assign state_write = valid && (way_write || plru_write || clear_set);
+
+endmodule
