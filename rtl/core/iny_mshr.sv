@@ -48,7 +48,6 @@ module iny_mshr
         .shared_only   (bank_shared_only[b]),
         .own           (bank_own[b]),
         .free_valid    (rt.free_valid[b]),
-        .free_idx      (rt.free_idx[b]),
         .alloc_valid   (rt.alloc_valid[b]),
         .alloc         (rt.alloc[b]),
         .install_valid (rt.install_valid[b]),

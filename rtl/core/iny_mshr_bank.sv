@@ -23,7 +23,6 @@ module iny_mshr_bank
 
     // allocation
     output logic      free_valid,
-    output rd_trk_t   free_idx,
     input  logic      alloc_valid,
     input  rd_alloc_t alloc,
 
@@ -99,11 +98,12 @@ module iny_mshr_bank
   logic       [NumTrk-1:0] shared_q;
   logic       [NumTrk-1:0] own_q;
   logic       [NumTrk-1:0] poison_q;
-  go_state_e               go_state_q                         [NumTrk];
-  line_addr_t              line_q                             [NumTrk];
+  go_state_e               go_state_q                                        [NumTrk];
+  line_addr_t              line_q                                            [NumTrk];
 
   logic                    install_pick;
   rd_trk_t                 install_pick_idx;
+  rd_trk_t                 free_idx;  // tracker taken by the next allocation
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -12,9 +12,8 @@ interface iny_rt_if;
   logic [NumRdTrk-1:0] busy;
   logic [NumRdTrk-1:0] go_received;
 
-  // S3 allocation of free_idx
+  // S3 allocation of the tracker the read-tracker unit has ready
   logic [NumBanks-1:0] free_valid;
-  rd_trk_t free_idx[NumBanks];
   logic [NumBanks-1:0] alloc_valid;
   rd_alloc_t alloc[NumBanks];
 
@@ -33,7 +32,6 @@ interface iny_rt_if;
       input busy,
       input go_received,
       input free_valid,
-      input free_idx,
       output alloc_valid,
       output alloc,
       input install_valid,
@@ -50,7 +48,6 @@ interface iny_rt_if;
       output busy,
       output go_received,
       output free_valid,
-      output free_idx,
       input alloc_valid,
       input alloc,
       output install_valid,
