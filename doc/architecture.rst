@@ -249,3 +249,52 @@ Budgets
 - Snoops: two cycles of H2D Rsp ordering, at most one cycle behind an install and three behind a set hazard, S1 to S3
   and the output register come to about 12 cycles against the 16-cycle limit. S3 never stalls, because data-queue
   credits are taken in S0.
+
+Model checking
+--------------
+
+The protocol and the bank pipeline were model-checked with rumur before the snoop and evict logic was written.
+``make rumur`` (also ``make model``) builds and runs both models and fails on any violation, deadlock, build failure
+or time-out. It also builds one copy per fix with that fix turned off and fails unless each copy finds its
+counterexample, so a model that can no longer fail is caught. It stays outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - what it holds
+     - states, time (``make rumur``, two threads)
+   * - ``model/iny_dcoh.m``
+     - the agent and the host home, two lines, two engines, the six channels with the reordering the protocol
+       allows and the port rule for H2D Req behind H2D Rsp
+     - 1,302,399 states, 93 s
+   * - ``model/iny_tag_pipe.m``
+     - one bank cycle by cycle: S0 arbitration, S1 to S3, the set-hazard stall, read and write trackers, the replay
+       buffer, the tracker flags and the H2D Rsp apply bound
+     - 522,799 states, 71 s
+
+Both models also prove that from every state a state with no work in flight can be reached. With one fix removed
+each finds its counterexample: the port rule (two writers after a GO-E overtaken by a snoop), R1 (replay overflow),
+R2 (an operation parked on a free tracker), R3 (a snoop passing a GO sent before it), R4 (an evict issued for a line
+already given up) and the rule that a snoop decision and the issue of its tracker never share a cycle.
+
+What the models leave out:
+
+- The message model has no CLFlush, CacheFlushed or whole-cache flush, no ordered-ID fence, poison, timeouts,
+  recovery or credits. Data is one "latest" bit per line, so partial merges are not covered. Victims are chosen
+  freely.
+- The pipeline model has one bank with two lines in two sets of one way, one read and one write tracker (DirtyEvict
+  only), two replay entries, one snoop tracker, one H2D Rsp per cycle, SnpInv only and no GO-Err. It has no data
+  array, bank queue or return network, and reads and a maintenance evict are its only operations.
+
+What the models settled:
+
+- A tracker that retires in the same cycle as the S3 decision must count as retired in flight, so the operation
+  replays at once. Covering only the S1 and S2 cycles still fails.
+- The R1 admission rule applies to new AXI operations only. Replays hold their entries and are never held back,
+  because gating them deadlocks a full buffer. Counting replayed operations in S1 to S3 over-counts, which is safe.
+- At most one tracker per line is busy at a time, and newer operations to the line park behind it. So a late H2D
+  message can never reach a newer tracker of the same line.
+- The R3 gate covers every H2D Rsp. Only GO-S, GO-E and GO-M can cause a wrong answer, because RspIHitI is correct
+  after GO-I or GO-Err.
+- An M victim with no write tracker free replays.
