@@ -1035,6 +1035,19 @@ The host never has a WritePull and a snoop active on one line at once
 ("CXL.cache Bogus data in the evict/snoop race", section 1.3), and the block
 does not depend on it.
 
+Bogus is only ever set on DirtyEvict and CleanEvict pull data. Snoop data and
+the pull data of WrInv, ItoMWr, WOWrInv and WOWrInvF always carry Bogus 0.
+
+CleanEvict pull data can carry Bogus 0 after the host has already taken the
+line away with a snoop answered RspIHitSE, because no data left the block for
+that snoop. The data is still the line's current value, since a clean line
+was never written. A host should answer a CleanEvict for a line its snoop
+filter no longer lists with GO_WritePull_Drop, or discard the data.
+
+The message model of the protocol (``make rumur``) checks these rules on two
+lines with both channel orders: a single writer per line, no stale or Bogus
+data consumed, and every dirty line written back exactly once.
+
 Completion and ordering
 =======================
 
