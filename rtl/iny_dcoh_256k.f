@@ -1,0 +1,2 @@
++define+INY_CACHE_256K
+-f rtl/iny_dcoh.f
