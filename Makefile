@@ -1,0 +1,29 @@
+# Inyoite-DCOH build and test targets.
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab rumur model coverage formal mutants synth pnr clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh
+
+elab:
+	scripts/elab.sh
+
+include dv/dv.mk
+include dv/model/model.mk
+
+test: obj/iny_sim
+	scripts/test.sh
+
+rumur model:
+	model/run_models.sh
+
+coverage formal mutants synth pnr:
+	@echo "make $@: not built yet in this release; see the known issues in README.md"
+	@exit 1
+
+clean:
+	rm -rf obj
