@@ -13,7 +13,19 @@ module iny_maint_chk
     input logic [     NumBanks-1:0] bank_swept,
     input logic [NumErrClasses-1:0] irq_status,
     input logic [NumErrClasses-1:0] irq_enable,
-    input logic                     irq
+    input logic                     irq,
+
+    // whole-cache flush and CLFlush trackers
+    input logic                     flush_hold,
+    input logic                     flush_busy,
+    input logic                     cache_flushed_req,
+    input logic     [ NumBanks-1:0] trackers_idle,
+    input logic     [NumClfTrk-1:0] clf_busy,
+    input logic     [NumClfTrk-1:0] clf_retiring,
+    input logic     [ NumBanks-1:0] clf_gnt,
+    input clf_trk_t                 clf_gnt_idx,
+    input logic     [ NumBanks-1:0] clf_alloc_valid,
+    input logic                     clf_cmpl_valid
 );
 
   a_ready_in_access :
@@ -27,6 +39,37 @@ module iny_maint_chk
 
   a_open_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(ports_open) |-> &bank_swept);
+
+  // WHOLE-CACHE FLUSH
+  a_hold_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_hold == flush_busy);
+
+  a_cache_flushed_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_flushed_req |-> flush_hold && (clf_busy == '0) && (trackers_idle == '1));
+
+  // CLFLUSH TRACKERS
+  a_clf_alloc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(clf_alloc_valid));
+
+  a_clf_alloc_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (clf_alloc_valid & ~clf_gnt) == '0);
+
+  a_clf_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (clf_alloc_valid != '0) |-> !clf_busy[clf_gnt_idx]);
+
+  // A tracker completes once: it retires only while busy and is free the cycle after.
+  a_clf_retire_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (clf_retiring & ~clf_busy) == '0);
+
+  a_clf_retire_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(clf_retiring));
+
+  a_clf_retire_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) (clf_retiring != '0) |=> (clf_busy & $past(clf_retiring)) == '0);
+
+  a_clf_cmpl_at_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) clf_cmpl_valid == (clf_retiring != '0));
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(irq_status & irq_enable)));
@@ -45,5 +88,15 @@ bind iny_maint iny_maint_chk u_maint_chk (
     .bank_swept(bank_swept),
     .irq_status(irq_status),
     .irq_enable(irq_enable),
-    .irq(irq)
+    .irq(irq),
+    .flush_hold(csr.flush_hold),
+    .flush_busy(flush_busy),
+    .cache_flushed_req(d2h.req_valid[ReqSrcMaint] && d2h.req[ReqSrcMaint].opcode == D2H_CACHE_FLUSHED),
+    .trackers_idle(maint.trackers_idle),
+    .clf_busy(maint.clf_busy),
+    .clf_retiring(maint.clf_retiring),
+    .clf_gnt(maint.clf_free_valid),
+    .clf_gnt_idx(maint.clf_free_idx),
+    .clf_alloc_valid(maint.clf_alloc_valid),
+    .clf_cmpl_valid(cmpl.valid[CmplSrcMaint])
 );

@@ -43,6 +43,13 @@ module iny_tag_chk
     input wr_trk_t                    wt_alloc_idx,
     input logic    [RdTrkPerBank-1:0] rt_busy,
     input logic    [    NumWrTrk-1:0] wt_busy,
+    input logic                       clf_alloc_valid,
+    input logic                       clf_gnt,
+
+    // whole-cache flush
+    input logic flush_hold,
+    input logic cache_flushed_pending,
+    input logic s3_port,
 
     // replay buffer
     input leave_e       leave,
@@ -109,6 +116,24 @@ module iny_tag_chk
   a_wt_alloc_granted :
   assert property (@(posedge clk) disable iff (!rst_n) wt_alloc_valid |-> wt_alloc_gnt);
 
+  a_clf_alloc_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) clf_alloc_valid |-> clf_gnt);
+
+  // WHOLE-CACHE FLUSH
+  a_hold_no_port_op :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_hold |-> (port_ready == '0));
+
+  // Only the sweep itself takes write trackers while the flush holds allocation.
+  a_hold_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_hold |-> !rt_alloc_valid && !clf_alloc_valid && !(wt_alloc_valid && s3_port));
+
+  // From CacheFlushed to its GO-I every tracker stays idle and nothing is installed.
+  a_cache_flushed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_flushed_pending |-> (rt_busy == '0) && (wt_busy == '0) && !rt_install_ready && !rt_alloc_valid &&
+      !wt_alloc_valid && !clf_alloc_valid);
+
   // REPLAY BUFFER
   // A new op that parks always finds a free entry
   a_replay_no_overflow :
@@ -127,43 +152,48 @@ module iny_tag_chk
 endmodule
 
 bind iny_tag_bank iny_tag_chk u_tag_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .port_valid      (port_valid),
-    .port_ready      (port_ready),
-    .rt_install_valid(rt_install_valid),
-    .rt_install_ready(rt_install_ready),
-    .snp_op_valid    (snp_op_valid),
-    .snp_op_ready    (snp_op_ready),
-    .maint_op_valid  (maint_op_valid),
-    .maint_op_ready  (maint_op_ready),
-    .takes           ({take_snoop, take_install, take_replay, take_maint, take_port}),
-    .credits         (credits),
-    .s1_valid        (s1_valid),
-    .s2_valid        (s2_valid),
-    .s3_valid        (s3_valid),
-    .s1_set          (s1_op.set),
-    .s2_set          (s2_op.set),
-    .s3_set          (s3_op.set),
-    .s3_takes_credit (s3_valid && s3_op.src != iny_tag_pkg::SRC_MAINT),
-    .dop_valid       (dop_valid),
-    .state_read      (s0_valid),
-    .state_read_set  (s0_op.set),
-    .state_write     (state_write),
-    .tag_read_even   (g_tag_half[0].read),
-    .tag_write_even  (g_tag_half[0].write),
-    .tag_read_odd    (g_tag_half[1].read),
-    .tag_write_odd   (g_tag_half[1].write),
-    .rt_alloc_valid  (rt_alloc_valid),
-    .rt_free_valid   (rt_free_valid),
-    .wt_alloc_valid  (wt_alloc_valid),
-    .wt_alloc_gnt    (wt_alloc_gnt),
-    .wt_alloc_idx    (wt_alloc_idx),
-    .rt_busy         (rt_busy),
-    .wt_busy         (wt_busy),
-    .leave           (s3_valid ? leave : iny_tag_pkg::LEAVE_NONE),
-    .leave_wait      (leave_wait),
-    .leave_wait_idx  (leave_wait_idx),
-    .replay_alloc    (u_replay.alloc),
-    .free_count      (free_count)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .port_valid           (port_valid),
+    .port_ready           (port_ready),
+    .rt_install_valid     (rt_install_valid),
+    .rt_install_ready     (rt_install_ready),
+    .snp_op_valid         (snp_op_valid),
+    .snp_op_ready         (snp_op_ready),
+    .maint_op_valid       (maint_op_valid),
+    .maint_op_ready       (maint_op_ready),
+    .takes                ({take_snoop, take_install, take_replay, take_maint, take_port}),
+    .credits              (credits),
+    .s1_valid             (s1_valid),
+    .s2_valid             (s2_valid),
+    .s3_valid             (s3_valid),
+    .s1_set               (s1_op.set),
+    .s2_set               (s2_op.set),
+    .s3_set               (s3_op.set),
+    .s3_takes_credit      (s3_takes_credit),
+    .dop_valid            (dop_valid),
+    .state_read           (s0_valid),
+    .state_read_set       (s0_op.set),
+    .state_write          (state_write),
+    .tag_read_even        (g_tag_half[0].read),
+    .tag_write_even       (g_tag_half[0].write),
+    .tag_read_odd         (g_tag_half[1].read),
+    .tag_write_odd        (g_tag_half[1].write),
+    .rt_alloc_valid       (rt_alloc_valid),
+    .rt_free_valid        (rt_free_valid),
+    .wt_alloc_valid       (wt_alloc_valid),
+    .wt_alloc_gnt         (wt_alloc_gnt),
+    .wt_alloc_idx         (wt_alloc_idx),
+    .rt_busy              (rt_busy),
+    .wt_busy              (wt_busy),
+    .clf_alloc_valid      (clf_alloc_valid),
+    .clf_gnt              (clf_gnt),
+    .flush_hold           (flush_hold),
+    .cache_flushed_pending(cache_flushed_pending),
+    .s3_port              (s3_valid && s3_op.src == iny_tag_pkg::SRC_PORT),
+    .leave                (s3_valid ? leave : iny_tag_pkg::LEAVE_NONE),
+    .leave_wait           (leave_wait),
+    .leave_wait_idx       (leave_wait_idx),
+    .replay_alloc         (u_replay.alloc),
+    .free_count           (free_count)
 );

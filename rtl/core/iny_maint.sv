@@ -1,4 +1,4 @@
-// APB registers, recovery sweep and link status, error log, interrupt and performance counters.
+// APB registers, recovery sweep and link status, whole-cache flush, CLFlush trackers, error log and counters.
 module iny_maint
   import iny_pkg::*;
 (
@@ -145,9 +145,20 @@ module iny_maint
   end
   assign sweep_done = &bank_swept;
 
+  // The recovery sweep takes the op lanes from a flush, which then ends on the link going down.
+  logic [NumBanks-1:0] flush_op_valid;
+  set_t flush_op_set[NumBanks];
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_sweep
-    assign maint.op_valid[bank] = (recover_state == RECOVER_SWEEP) && !bank_swept[bank];
-    assign maint.op[bank] = '{kind: MOP_INVALIDATE, set: sweep_set[bank][SetW-1:0]};
+    always_comb begin
+      if (recover_state == RECOVER_SWEEP) begin
+        maint.op_valid[bank] = !bank_swept[bank];
+        maint.op[bank] = '{kind: MOP_INVALIDATE, set: sweep_set[bank][SetW-1:0]};
+      end else begin
+        maint.op_valid[bank] = flush_op_valid[bank];
+        maint.op[bank] = '{kind: MOP_FLUSH, set: flush_op_set[bank]};
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -160,7 +171,7 @@ module iny_maint
       link_up_q <= link_up;
 
       for (int bank = 0; bank < NumBanks; bank++) begin
-        if (maint.op_valid[bank] && maint.op_ready[bank]) begin
+        if (recover_state == RECOVER_SWEEP && maint.op_valid[bank] && maint.op_ready[bank]) begin
           sweep_set[bank] <= sweep_set[bank] + 1'b1;
         end
       end
@@ -190,7 +201,86 @@ module iny_maint
 
   assign csr.ports_open  = (recover_state != RECOVER_SWEEP);
   assign csr.link_active = (recover_state == RECOVER_ACTIVE);
-  assign csr.flush_hold  = 1'b0;
+
+  // WHOLE-CACHE FLUSH
+  logic flush_start;
+  logic flush_busy;
+  logic flush_done;
+  logic flush_error;
+  logic flush_error_event;
+  logic flush_hold;
+  logic cache_flushed_start;
+  logic cache_flushed_busy;
+  logic cache_flushed_done;
+  logic cache_flushed_expect_go;
+
+  assign flush_start = write_access && word_addr == RegFlushCtrl && apb_pstrb[0] && apb_pwdata[0];
+
+  iny_maint_flush u_flush (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_active        (csr.link_active),
+      .start              (flush_start),
+      .op_valid           (flush_op_valid),
+      .op_set             (flush_op_set),
+      .op_ready           (maint.op_ready),
+      .result             (maint.flush_result),
+      .again              (maint.flush_again),
+      .trackers_idle      (maint.trackers_idle),
+      .clf_idle           (maint.clf_busy == '0),
+      .cache_flushed_start(cache_flushed_start),
+      .cache_flushed_done (cache_flushed_done),
+      .hold               (flush_hold),
+      .busy               (flush_busy),
+      .done               (flush_done),
+      .error              (flush_error),
+      .error_event        (flush_error_event)
+  );
+
+  assign csr.flush_hold = flush_hold;
+  assign maint.cache_flushed_pending = cache_flushed_busy;
+
+  // CLFLUSH TRACKERS
+  iny_clflush u_clflush (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .link_active            (csr.link_active),
+      .flush_hold             (flush_hold),
+      .lookup_valid           (maint.lookup_valid),
+      .lookup_line            (maint.lookup_line),
+      .match_valid            (maint.match_valid),
+      .match_idx              (maint.match_idx),
+      .alloc_req              (maint.clf_req),
+      .alloc_gnt              (maint.clf_free_valid),
+      .alloc_idx              (maint.clf_free_idx),
+      .alloc_valid            (maint.clf_alloc_valid),
+      .alloc_line             (maint.clf_alloc_line),
+      .alloc_port             (maint.clf_alloc_port),
+      .alloc_burst            (maint.clf_alloc_burst),
+      .busy                   (maint.clf_busy),
+      .retiring               (maint.clf_retiring),
+      .expect_go              (h2d_maint.clf_busy),
+      .cache_flushed_start    (cache_flushed_start),
+      .cache_flushed_busy     (cache_flushed_busy),
+      .cache_flushed_expect_go(cache_flushed_expect_go),
+      .cache_flushed_done     (cache_flushed_done),
+      .rsp_valid              (h2d_maint.rsp_valid),
+      .rsp_cache_flushed      (h2d_maint.rsp_cache_flushed),
+      .rsp_idx                (h2d_maint.rsp_idx),
+      .req_valid              (d2h.req_valid[ReqSrcMaint]),
+      .req_ready              (d2h.req_ready[ReqSrcMaint]),
+      .req                    (d2h.req[ReqSrcMaint]),
+      .cmpl_valid             (cmpl.valid[CmplSrcMaint]),
+      .cmpl                   (cmpl.cmpl[CmplSrcMaint])
+  );
+
+  assign h2d_maint.cache_flushed_busy = cache_flushed_expect_go;
+
+  // Only a GO-I reaches the maintenance lanes, because the H2D input drops every other answer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  go_state_e unused_go_state[2];
+  assign unused_go_state = h2d_maint.rsp_go_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ERROR LOG
   logic [NumErrClasses-1:0] class_hit;
@@ -213,6 +303,12 @@ module iny_maint
     first_pick = '0;
     class_events[ERR_ECC_CORRECTED] = 3'($countones(events.ecc_corrected));
     if (events.ecc_corrected != '0) class_hit[ERR_ECC_CORRECTED] = 1'b1;
+    if (flush_error_event) begin
+      class_hit[ERR_FLUSH] = 1'b1;
+      class_events[ERR_FLUSH] = 3'd1;
+      first_pick_valid = 1'b1;
+      first_pick = '{err_class: ERR_FLUSH, tag: '0, line: '0};
+    end
     for (int source = 0; source < NumErrSrc; source++) begin
       if (events.err_valid[source]) begin
         class_hit[events.err[source].err_class] = 1'b1;
@@ -295,21 +391,6 @@ module iny_maint
     end
   end
 
-  // WHOLE-CACHE FLUSH
-  // The flush sequence is not built in this release: a start ends at once with the error status.
-  logic flush_done;
-  logic flush_error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush_done  <= 1'b0;
-      flush_error <= 1'b0;
-    end else if (write_access && word_addr == RegFlushCtrl && apb_pstrb[0] && apb_pwdata[0]) begin
-      flush_done  <= 1'b1;
-      flush_error <= 1'b1;
-    end
-  end
-
   // READ DATA
   always_comb begin
     apb_prdata = '0;
@@ -321,7 +402,7 @@ module iny_maint
       RegOrderedId0, RegOrderedId0 + 12'h4, RegOrderedId0 + 12'h8, RegOrderedId0 + 12'hC: begin
         apb_prdata = {16'd0, ordered_id[word_addr[3:2]]};
       end
-      RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, 1'b0};
+      RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, flush_busy};
       RegStatus: apb_prdata = {29'd0, link_up_q, csr.link_active, !csr.ports_open};
       RegErrFirstClass: begin
         apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, first_is_uqid, 4'd0, 4'(first_error.err_class)};
@@ -339,46 +420,5 @@ module iny_maint
       end
     endcase
   end
-
-  // CLFLUSH AND CACHEFLUSHED TRACKERS
-  // Not built in this release: no tracker is ever busy and nothing is requested or completed.
-  assign maint.match_valid = '0;
-  assign maint.match_idx = '{default: '0};
-  assign maint.clf_busy = '0;
-  assign maint.clf_retiring = '0;
-  assign maint.clf_free_valid = '0;
-  assign maint.clf_free_idx = '0;
-  assign h2d_maint.clf_busy = '0;
-  assign h2d_maint.cache_flushed_busy = 1'b0;
-  assign d2h.req_valid[ReqSrcMaint] = 1'b0;
-  assign d2h.req[ReqSrcMaint] = '0;
-  assign cmpl.valid[CmplSrcMaint] = 1'b0;
-  assign cmpl.cmpl[CmplSrcMaint] = '0;
-
-  // Lookups, allocations and answers for the trackers above have no receiver until they are built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_clflush;
-  always_comb begin
-    unused_clflush = ^{
-      maint.lookup_valid,
-      maint.clf_alloc_valid,
-      maint.bank_idle,
-      h2d_maint.rsp_valid,
-      h2d_maint.rsp_cache_flushed,
-      d2h.req_ready[ReqSrcMaint]
-    };
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      unused_clflush ^= ^{
-        maint.lookup_line[bank],
-        maint.clf_alloc_line[bank],
-        maint.clf_alloc_port[bank],
-        maint.clf_alloc_burst[bank]
-      };
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      unused_clflush ^= ^{h2d_maint.rsp_idx[lane], h2d_maint.rsp_go_state[lane]};
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -69,16 +69,24 @@ module iny_tag_bank
     input  logic                       maint_op_valid,
     input  maint_op_t                  maint_op,
     output logic                       maint_op_ready,
+    output logic                       flush_result,
+    output logic                       flush_again,
     output logic                       clf_lookup_valid,
     output line_addr_t                 clf_lookup_line,
     input  logic                       clf_match_valid,
     input  clf_trk_t                   clf_match_idx,
+    input  logic       [NumClfTrk-1:0] clf_busy,
     input  logic       [NumClfTrk-1:0] clf_retiring,
+    output logic                       clf_req,
+    input  logic                       clf_gnt,
     output logic                       clf_alloc_valid,
     output line_addr_t                 clf_alloc_line,
     output port_t                      clf_alloc_port,
     output burst_t                     clf_alloc_burst,
-    output logic                       bank_idle,
+    output logic                       trackers_idle,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       cache_flushed_pending, // read by the bound checker only
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // completions, control, events
     output logic        cmpl_valid,
@@ -127,6 +135,12 @@ module iny_tag_bank
   logic s3_tail_valid;
   entry_t s3_tail_entry;
   logic s3_tag_may_write;
+  logic s3_alloc_enable;
+  logic s3_flush_valid;
+  way_t s3_flush_way;
+  line_state_e s3_flush_state;
+  tag_t s3_flush_tag;
+  logic s3_flush_more;
 
   // S0 ARBITRATION
 
@@ -138,7 +152,6 @@ module iny_tag_bank
   logic [1:0] new_write_inflight;
   entry_count_t free_count;
   entry_count_t wt_wait_count;
-  logic replay_empty;
   logic axi_room;
   logic snoop_room;
   logic write_room;
@@ -176,8 +189,9 @@ module iny_tag_bank
     return stage_valid && !replay && (op_src == src);
   endfunction
 
+  // Ops that always wait for a write tracker, ownership writes included while allocation is off.
   function automatic logic uncached_write(lop_kind_e kind);
-    return (kind == LOP_WR_WEAK) || (kind == LOP_WR_STRONG);
+    return (kind == LOP_WR_WEAK) || (kind == LOP_WR_STRONG) || (kind == LOP_WR_OWN && !ctrl.alloc_enable);
   endfunction
 
   // The allocation write in S3 blocks only S0 reads of its own tag half.
@@ -216,7 +230,12 @@ module iny_tag_bank
   ) && !tag_half_busy(
       snp_op.line[BankW]
   ) && credit_snoop && snoop_room;
-  assign maint_ok = maint_op_valid && !set_busy(maint_op.set);
+  // Flush ops read the tags and may push a victim, so they need what a port op needs.
+  assign maint_ok = maint_op_valid && !set_busy(
+      maint_op.set
+  ) && (maint_op.kind == MOP_INVALIDATE || (credit_main && !tag_half_busy(
+      maint_op.set[0]
+  )));
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_ok
     set_t port_set;
@@ -318,17 +337,20 @@ module iny_tag_bank
   end
 
   assign s0_valid = take_snoop || take_install || take_replay || take_maint || take_port;
-  assign s0_reads_tags = take_snoop || take_replay || take_port;
-  assign s0_takes_credit = s0_valid && !take_maint;
+  assign s0_reads_tags = take_snoop || take_replay || take_port || (take_maint && maint_op.kind == MOP_FLUSH);
+  assign s0_takes_credit = s0_valid && !(take_maint && maint_op.kind == MOP_INVALIDATE);
 
   // Data-queue credits
+  logic s3_takes_credit;
+  assign s3_takes_credit = s3_valid && !(s3_op.src == SRC_MAINT && s3_op.mop == MOP_INVALIDATE);
+
   // A credit taken in S0 and not used by S3 comes back the cycle the op leaves S3.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits <= credit_t'(DataQueueDepth);
     end else begin
       credits <= credits - credit_t'(s0_takes_credit) + credit_t'(dop_credit) +
-          credit_t'(s3_valid && (s3_op.src != SRC_MAINT) && !dop_valid);
+          credit_t'(s3_takes_credit && !dop_valid);
     end
   end
 
@@ -431,6 +453,11 @@ module iny_tag_bank
   logic s2_wt_dropped;
   logic s2_clf_match;
   logic s2_clf_dropped;
+  logic s2_flush_valid;
+  way_t s2_flush_way;
+  line_state_e s2_flush_state;
+  tag_t s2_flush_tag;
+  logic s2_flush_more;
   clean_policy_e policy;
 
   iny_tag_compare u_compare (
@@ -444,7 +471,12 @@ module iny_tag_bank
       .victim_valid(s2_victim_valid),
       .victim_way  (s2_victim_way),
       .victim_state(s2_victim_state),
-      .victim_tag  (s2_victim_tag)
+      .victim_tag  (s2_victim_tag),
+      .flush_valid (s2_flush_valid),
+      .flush_way   (s2_flush_way),
+      .flush_state (s2_flush_state),
+      .flush_tag   (s2_flush_tag),
+      .flush_more  (s2_flush_more)
   );
 
   // Trackers that retire while the op is in flight are dropped from the match.
@@ -453,28 +485,39 @@ module iny_tag_bank
   assign s2_clf_match = clf_match_valid && !clf_retiring[clf_match_idx];
   assign s2_clf_dropped = clf_match_valid && clf_retiring[clf_match_idx];
 
-  // Write-tracker request for S3
-  // Asked for any uncached write, and for a miss whose victim leaves with a message. An op that
-  // then parks lets the grant go unused.
+  // Tracker requests for S3
+  // A write tracker is asked for any uncached write, for a miss whose victim leaves with a message,
+  // for a flush write that finds its line and for a flush sweep line that leaves. An op that then
+  // parks lets the grant go unused. No port op asks while the whole-cache flush holds allocation.
   assign policy = (ctrl.clean_policy == CLEAN_EVICT_NO_DATA || ctrl.clean_policy == CLEAN_EVICT) ?
       ctrl.clean_policy : CLEAN_SILENT;
 
   always_comb begin
     logic victim_leaves;
     logic hit_clean;
+    logic hit_leaves;
+    logic hit_owned;
     victim_leaves = (s2_victim_state == LINE_M) ||
         ((s2_victim_state == LINE_S || s2_victim_state == LINE_E) && policy != CLEAN_SILENT);
     hit_clean = s2_hit && (s2_hit_state == LINE_S || s2_hit_state == LINE_E);
+    hit_leaves = (s2_hit && s2_hit_state == LINE_M) || (hit_clean && policy != CLEAN_SILENT);
+    hit_owned = s2_hit && (s2_hit_state == LINE_M || s2_hit_state == LINE_E);
     wt_alloc_req = 1'b0;
     wt_alloc_req_weak = 1'b0;
-    if (s2_valid && s2_op.src == SRC_PORT && link_active) begin
-      if (uncached_write(s2_op.kind)) begin
+    clf_req = 1'b0;
+    if (s2_valid && s2_op.src == SRC_PORT && link_active && !flush_hold) begin
+      if (s2_op.kind == LOP_FLUSH) begin
+        wt_alloc_req = hit_leaves;
+        clf_req = !hit_leaves && !s2_pending;
+      end else if (uncached_write(s2_op.kind) && !(s2_op.kind == LOP_WR_OWN && hit_owned)) begin
         wt_alloc_req = 1'b1;
-        wt_alloc_req_weak = (s2_op.kind == LOP_WR_WEAK) && !(s2_hit && s2_hit_state == LINE_M) &&
-            !(hit_clean && policy != CLEAN_SILENT);
+        wt_alloc_req_weak = (s2_op.kind == LOP_WR_WEAK) && !hit_leaves;
       end else if (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) begin
-        wt_alloc_req = !s2_hit && !s2_pending && victim_leaves;
+        wt_alloc_req = ctrl.alloc_enable && !s2_hit && !s2_pending && victim_leaves;
       end
+    end
+    if (s2_valid && s2_op.src == SRC_MAINT && s2_op.mop == MOP_FLUSH && link_active) begin
+      wt_alloc_req = s2_flush_valid && ((s2_flush_state == LINE_M) || policy != CLEAN_SILENT);
     end
   end
 
@@ -483,7 +526,7 @@ module iny_tag_bank
       s3_tag_may_write <= 1'b0;
     end else begin
       s3_tag_may_write <= s2_valid && s2_op.src == SRC_PORT && (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) &&
-          !s2_hit;
+          !s2_hit && ctrl.alloc_enable;
     end
   end
 
@@ -507,6 +550,34 @@ module iny_tag_bank
     s3_clf_dropped <= s2_clf_dropped;
     s3_tail_valid <= s2_tail_valid;
     s3_tail_entry <= s2_tail_entry;
+    s3_alloc_enable <= ctrl.alloc_enable;
+    s3_flush_valid <= s2_flush_valid;
+    s3_flush_way <= s2_flush_way;
+    s3_flush_state <= s2_flush_state;
+    s3_flush_tag <= s2_flush_tag;
+    s3_flush_more <= s2_flush_more;
+  end
+
+  // READ TRACKERS WITHOUT A WAY
+  // The read-tracker unit names its tracker only by raising busy the cycle after the allocation,
+  // so the flag of a read sent without a way is stored at that edge.
+  logic rt_alloc_no_way;
+  logic rt_no_way_pending;
+  logic [RdTrkPerBank-1:0] rt_busy_q;
+  logic [RdTrkPerBank-1:0] rt_no_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_no_way_pending <= 1'b0;
+      rt_busy_q <= '0;
+      rt_no_way <= '0;
+    end else begin
+      rt_no_way_pending <= rt_alloc_valid && rt_alloc_no_way;
+      rt_busy_q <= rt_busy;
+      for (int i = 0; i < RdTrkPerBank; i++) begin
+        if (rt_busy[i] && !rt_busy_q[i]) rt_no_way[i] <= rt_no_way_pending;
+      end
+    end
   end
 
   // S3 DECISION
@@ -539,6 +610,11 @@ module iny_tag_bank
       .victim_way        (s3_victim_way),
       .victim_state      (s3_victim_state),
       .victim_tag        (s3_victim_tag),
+      .flush_valid       (s3_flush_valid),
+      .flush_way         (s3_flush_way),
+      .flush_state       (s3_flush_state),
+      .flush_tag         (s3_flush_tag),
+      .flush_more        (s3_flush_more),
       .rt_match          (s3_rt_match),
       .rt_idx            (s3_rt_idx),
       .rt_busy           (rt_busy[s3_rt_idx]),
@@ -560,14 +636,19 @@ module iny_tag_bank
       .rt_free_valid     (rt_free_valid),
       .wt_gnt            (wt_alloc_gnt),
       .wt_gnt_idx        (wt_alloc_idx),
+      .clf_gnt           (clf_gnt),
+      .install_no_way    (rt_no_way[s3_op.rd_trk]),
       .ctrl              (ctrl),
       .link_active       (link_active),
+      .alloc_enable      (s3_alloc_enable),
+      .flush_hold        (flush_hold),
       .state_write       (state_write),
       .state_mask        (state_mask),
       .state_data        (state_data),
       .tag_write         (tag_write),
       .rt_alloc_valid    (rt_alloc_valid),
       .rt_alloc          (rt_alloc),
+      .rt_alloc_no_way   (rt_alloc_no_way),
       .rt_retire_valid   (rt_retire_valid),
       .rt_retire_idx     (rt_retire_idx),
       .wt_alloc_valid    (wt_alloc_valid),
@@ -576,12 +657,15 @@ module iny_tag_bank
       .wt_snoop_idx      (wt_snoop_idx),
       .wt_snoop_cancel   (wt_snoop_cancel),
       .wt_snoop_take_data(wt_snoop_take_data),
+      .clf_alloc_valid   (clf_alloc_valid),
       .dop_valid         (dop_valid),
       .dop               (dop),
       .snoop_valid       (snp_result_valid),
       .snoop_result      (snp_result),
       .cmpl_valid        (cmpl_valid),
       .cmpl              (cmpl),
+      .flush_result      (flush_result),
+      .flush_again       (flush_again),
       .leave             (leave),
       .leave_wait        (leave_wait),
       .leave_wait_idx    (leave_wait_idx),
@@ -593,12 +677,9 @@ module iny_tag_bank
   );
 
   assign wt_snoop_uqid   = s3_op.snp_uqid;
-
-  // CLFlush trackers are not allocated until flush ops are built.
-  assign clf_alloc_valid = 1'b0;
-  assign clf_alloc_line  = '0;
-  assign clf_alloc_port  = '0;
-  assign clf_alloc_burst = '0;
+  assign clf_alloc_line  = s3_op.line;
+  assign clf_alloc_port  = s3_op.port;
+  assign clf_alloc_burst = s3_op.burst;
 
   // REPLAY BUFFER
 
@@ -649,11 +730,18 @@ module iny_tag_bank
       .wt_retiring    (wt_retiring),
       .wt_all_busy    (wt_all_busy),
       .clf_retiring   (clf_retiring),
+      .clf_all_busy   (clf_busy == '1),
       .free_count     (free_count),
-      .wt_wait_count  (wt_wait_count),
-      .empty          (replay_empty)
+      .wt_wait_count  (wt_wait_count)
   );
 
-  assign bank_idle = !s1_valid && !s2_valid && !s3_valid && replay_empty;
+  // FLUSH STATUS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trackers_idle <= 1'b0;
+    end else begin
+      trackers_idle <= (rt_busy == '0) && (wt_busy == '0);
+    end
+  end
 
 endmodule

@@ -13,7 +13,12 @@ module iny_tag_compare
     output logic        victim_valid,
     output way_t        victim_way,
     output line_state_e victim_state,
-    output tag_t        victim_tag
+    output tag_t        victim_tag,
+    output logic        flush_valid,   // some way holds a line
+    output way_t        flush_way,
+    output line_state_e flush_state,
+    output tag_t        flush_tag,
+    output logic        flush_more     // more than one way holds a line
 );
 
   logic [NumWays-1:0] way_match;
@@ -56,5 +61,18 @@ module iny_tag_compare
 
   assign victim_state = state_of(state_word, victim_way);
   assign victim_tag   = tag_row[victim_way*TagW+:TagW];
+
+  // WHOLE-CACHE FLUSH PICK
+  always_comb begin
+    flush_way = '0;
+    for (int way = NumWays - 1; way >= 0; way--) begin
+      if (way_present[way]) flush_way = way_t'(way);
+    end
+  end
+
+  assign flush_valid = (way_present != '0);
+  assign flush_more  = ((way_present & (way_present - 1'b1)) != '0);
+  assign flush_state = state_of(state_word, flush_way);
+  assign flush_tag   = tag_row[flush_way*TagW+:TagW];
 
 endmodule

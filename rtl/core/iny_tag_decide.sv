@@ -20,6 +20,11 @@ module iny_tag_decide
     input way_t        victim_way,
     input line_state_e victim_state,
     input tag_t        victim_tag,
+    input logic        flush_valid,   // maintenance flush: first way holding a line
+    input way_t        flush_way,
+    input line_state_e flush_state,
+    input tag_t        flush_tag,
+    input logic        flush_more,
 
     // same-line trackers with their live flags
     input logic     rt_match,
@@ -45,11 +50,15 @@ module iny_tag_decide
     input logic    rt_free_valid,
     input logic    wt_gnt,
     input wr_trk_t wt_gnt_idx,
+    input logic    clf_gnt,
+    input logic    install_no_way,  // read tracker allocated without a way
 
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic link_active,
+    input logic alloc_enable,  // as seen by this op in S2
+    input logic flush_hold,
 
     // array writes
     output logic        state_write,
@@ -60,6 +69,7 @@ module iny_tag_decide
     // trackers
     output logic      rt_alloc_valid,
     output rd_alloc_t rt_alloc,
+    output logic      rt_alloc_no_way,
     output logic      rt_retire_valid,
     output rd_trk_t   rt_retire_idx,
     output logic      wt_alloc_valid,
@@ -68,6 +78,7 @@ module iny_tag_decide
     output wr_trk_t   wt_snoop_idx,
     output logic      wt_snoop_cancel,
     output logic      wt_snoop_take_data,
+    output logic      clf_alloc_valid,
 
     // results
     output logic          dop_valid,
@@ -76,6 +87,8 @@ module iny_tag_decide
     output snoop_result_t snoop_result,
     output logic          cmpl_valid,
     output completion_t   cmpl,
+    output logic          flush_result,
+    output logic          flush_again,
 
     // replay buffer
     output leave_e    leave,
@@ -104,6 +117,13 @@ module iny_tag_decide
   logic rt_conflict;
   logic wt_conflict;
   logic write_class;
+  logic hit_owned;
+  logic own_as_strong;
+  logic strong_class;
+  logic uncached_class;
+  line_addr_t flush_line;
+  logic flush_leaves;
+  logic flush_has_data;
 
   // line state and PLRU updates merged into one masked write
   logic way_write;
@@ -140,6 +160,17 @@ module iny_tag_decide
   assign wt_conflict = wt_match && wt_busy;
   assign write_class = (op.kind == LOP_WR_OWN) || (op.kind == LOP_WR_WEAK) || (op.kind == LOP_WR_STRONG);
 
+  // With allocation disabled an ownership write that would need a fill goes out as a strong write.
+  assign hit_owned = hit && (hit_state == LINE_M || hit_state == LINE_E);
+  assign own_as_strong = (op.kind == LOP_WR_OWN) && !alloc_enable && !hit_owned;
+  assign strong_class = (op.kind == LOP_WR_STRONG) || own_as_strong;
+  assign uncached_class = (op.kind == LOP_WR_WEAK) || strong_class;
+
+  // FLUSH SWEEP LINE
+  assign flush_line = line_of(bank_t'(Bank), op.set, flush_tag);
+  assign flush_leaves = (flush_state == LINE_M) || (policy != CLEAN_SILENT);
+  assign flush_has_data = (flush_state == LINE_M) || (policy == CLEAN_EVICT);
+
   always_comb begin
     way_write = 1'b0;
     way_index = '0;
@@ -150,6 +181,7 @@ module iny_tag_decide
     tag_write = 1'b0;
     rt_alloc_valid = 1'b0;
     rt_alloc = '0;
+    rt_alloc_no_way = 1'b0;
     rt_retire_valid = 1'b0;
     rt_retire_idx = op.rd_trk;
     wt_alloc_valid = 1'b0;
@@ -158,6 +190,9 @@ module iny_tag_decide
     wt_snoop_idx = wt_idx;
     wt_snoop_cancel = 1'b0;
     wt_snoop_take_data = 1'b0;
+    clf_alloc_valid = 1'b0;
+    flush_result = 1'b0;
+    flush_again = 1'b0;
     dop_valid = 1'b0;
     dop = '0;
     dop.line = op.line;
@@ -238,6 +273,11 @@ module iny_tag_decide
             leave = LEAVE_PARK;
             leave_wait = WAIT_RT_FREE;
 
+          end else if (flush_hold && !(op.kind == LOP_READ && hit) && !(op.kind == LOP_WR_OWN && hit_owned)) begin
+            // No tracker is taken during a whole-cache flush, and the replay pick holds the entry until it ends.
+            leave = LEAVE_PARK;
+            leave_wait = WAIT_NONE;
+
           end else if (op.kind == LOP_READ && hit) begin
             ev_lookup = 1'b1;
             ev_hit = 1'b1;
@@ -247,7 +287,7 @@ module iny_tag_decide
             dop.kind = DOP_READ_PORT;
             dop.way = hit_way;
 
-          end else if (op.kind == LOP_WR_OWN && hit && (hit_state == LINE_M || hit_state == LINE_E)) begin
+          end else if (op.kind == LOP_WR_OWN && hit_owned) begin
             ev_lookup = 1'b1;
             ev_hit = 1'b1;
             way_write = 1'b1;
@@ -260,7 +300,7 @@ module iny_tag_decide
             dop.way = hit_way;
             cmpl_valid = 1'b1;
 
-          end else if (op.kind == LOP_WR_OWN && hit) begin
+          end else if (op.kind == LOP_WR_OWN && hit && alloc_enable) begin
             // Upgrade of an S copy: the way goes to P and keeps its tag.
             if (!rt_free_valid) begin
               leave = LEAVE_PARK;
@@ -278,7 +318,20 @@ module iny_tag_decide
               rt_alloc.way = hit_way;
             end
 
-          end else if (op.kind == LOP_READ || op.kind == LOP_WR_OWN) begin
+          end else if (op.kind == LOP_READ && !alloc_enable) begin
+            // Miss without allocation: RdShared, and the install only forwards the line.
+            if (!rt_free_valid) begin
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_RT_FREE;
+            end else begin
+              ev_lookup = 1'b1;
+              ev_miss = 1'b1;
+              rt_alloc_valid = 1'b1;
+              rt_alloc_no_way = 1'b1;
+              rt_alloc.opcode = D2H_RD_SHARED;
+            end
+
+          end else if (op.kind == LOP_READ || (op.kind == LOP_WR_OWN && !own_as_strong)) begin
             // Miss: P in the victim way, read tracker, and the victim leaves.
             if (!victim_valid || !rt_free_valid) begin
               leave = LEAVE_PARK;
@@ -319,31 +372,68 @@ module iny_tag_decide
               end
             end
 
-          end else if (op.kind == LOP_WR_WEAK || op.kind == LOP_WR_STRONG) begin
-            if (!wt_gnt) begin
-              leave = LEAVE_PARK;
-              leave_wait = WAIT_WT_FREE;
-            end else if (hit_leaves) begin
-              // Evict the line first, then wait on that evict and come back as a miss.
-              ev_eviction = 1'b1;
-              way_write = 1'b1;
-              way_index = hit_way;
-              way_state = LINE_I;
-              wt_alloc_valid = 1'b1;
-              wt_alloc.opcode = hit_evict_opcode;
-              wt_alloc.line = op.line;
-              wt_alloc.victim = 1'b1;
-              wt_alloc.has_data = hit_has_data;
-              if (hit_has_data) begin
+          end else begin
+            // Weak, strong and flush writes evict a present line first, then park on that evict.
+            if (hit_leaves) begin
+              if (!wt_gnt) begin
+                leave = LEAVE_PARK;
+                leave_wait = WAIT_WT_FREE;
+              end else begin
+                ev_eviction = 1'b1;
+                way_write = 1'b1;
+                way_index = hit_way;
+                way_state = LINE_I;
+                wt_alloc_valid = 1'b1;
+                wt_alloc.opcode = hit_evict_opcode;
+                wt_alloc.line = op.line;
+                wt_alloc.victim = 1'b1;
+                wt_alloc.has_data = hit_has_data;
+                if (hit_has_data) begin
+                  dop_valid = 1'b1;
+                  dop.kind = DOP_VICTIM;
+                  dop.way = hit_way;
+                  dop.wr_trk = wt_gnt_idx;
+                end
+                leave = LEAVE_PARK;
+                leave_wait = WAIT_WT;
+                leave_wait_idx = wait_idx_t'(wt_gnt_idx);
+              end
+
+            end else if (uncached_class) begin
+              if (!wt_gnt) begin
+                leave = LEAVE_PARK;
+                leave_wait = WAIT_WT_FREE;
+              end else begin
+                ev_lookup = 1'b1;
+                ev_hit = hit_clean;
+                ev_miss = !hit_clean;
+                ev_eviction = hit_clean;
+                way_write = hit_clean;
+                way_index = hit_way;
+                way_state = LINE_I;
+                wt_alloc_valid = 1'b1;
+                if (strong_class) begin
+                  wt_alloc.opcode = op.full ? D2H_ITOM_WR : D2H_WR_INV;
+                end else begin
+                  wt_alloc.opcode = op.full ? D2H_WO_WR_INV_F : D2H_WO_WR_INV;
+                end
+                wt_alloc.line = op.line;
+                wt_alloc.has_data = 1'b1;
+                wt_alloc.complete = 1'b1;
+                wt_alloc.weak_write = (op.kind == LOP_WR_WEAK);
+                wt_alloc.port = op.port;
+                wt_alloc.burst = op.burst;
                 dop_valid = 1'b1;
-                dop.kind = DOP_VICTIM;
-                dop.way = hit_way;
+                dop.kind = DOP_COPY_WRITE;
                 dop.wr_trk = wt_gnt_idx;
               end
+
+            end else if (!clf_gnt) begin
               leave = LEAVE_PARK;
-              leave_wait = WAIT_WT;
-              leave_wait_idx = wait_idx_t'(wt_gnt_idx);
+              leave_wait = WAIT_CLF_FREE;
+
             end else begin
+              // CLFlush. A clean copy under the silent policy is dropped here, and the write completes at its GO-I.
               ev_lookup = 1'b1;
               ev_hit = hit_clean;
               ev_miss = !hit_clean;
@@ -351,28 +441,8 @@ module iny_tag_decide
               way_write = hit_clean;
               way_index = hit_way;
               way_state = LINE_I;
-              wt_alloc_valid = 1'b1;
-              if (op.kind == LOP_WR_WEAK) begin
-                wt_alloc.opcode = op.full ? D2H_WO_WR_INV_F : D2H_WO_WR_INV;
-              end else begin
-                wt_alloc.opcode = op.full ? D2H_ITOM_WR : D2H_WR_INV;
-              end
-              wt_alloc.line = op.line;
-              wt_alloc.has_data = 1'b1;
-              wt_alloc.complete = 1'b1;
-              wt_alloc.weak_write = (op.kind == LOP_WR_WEAK);
-              wt_alloc.port = op.port;
-              wt_alloc.burst = op.burst;
-              dop_valid = 1'b1;
-              dop.kind = DOP_COPY_WRITE;
-              dop.wr_trk = wt_gnt_idx;
+              clf_alloc_valid = 1'b1;
             end
-
-          end else begin
-            // Flush-class writes complete with an error until CLFlush trackers are allocated here.
-            ev_lookup  = 1'b1;
-            cmpl_valid = 1'b1;
-            cmpl.error = 1'b1;
           end
 
           rt_alloc.line = op.line;
@@ -386,10 +456,10 @@ module iny_tag_decide
 
         // INSTALLS
         SRC_INSTALL: begin
-          way_write = 1'b1;
+          way_write = !install_no_way;
           way_index = op.way;
           way_state = LINE_I;
-          if (!op.orphan) begin
+          if (!op.orphan && !install_no_way) begin
             unique case (op.go_state)
               GO_M: way_state = LINE_M;
               GO_E: way_state = (op.kind == LOP_WR_OWN) ? LINE_M : LINE_E;
@@ -478,6 +548,35 @@ module iny_tag_decide
         // MAINTENANCE
         SRC_MAINT: begin
           clear_set = (op.mop == MOP_INVALIDATE);
+          flush_result = (op.mop == MOP_FLUSH);
+
+          // One line per op. A line that must leave with a message and finds no write tracker
+          // is left for the next pass.
+          if (op.mop == MOP_FLUSH && link_active && flush_valid) begin
+            if (flush_leaves && !wt_gnt) begin
+              flush_again = 1'b1;
+            end else begin
+              flush_again = flush_more;
+              ev_eviction = 1'b1;
+              way_write   = 1'b1;
+              way_index   = flush_way;
+              way_state   = LINE_I;
+              if (flush_leaves) begin
+                wt_alloc_valid = 1'b1;
+                wt_alloc.opcode = evict_opcode(flush_state);
+                wt_alloc.line = flush_line;
+                wt_alloc.victim = 1'b1;
+                wt_alloc.has_data = flush_has_data;
+              end
+              if (flush_has_data) begin
+                dop_valid = 1'b1;
+                dop.kind = DOP_VICTIM;
+                dop.line = flush_line;
+                dop.way = flush_way;
+                dop.wr_trk = wt_gnt_idx;
+              end
+            end
+          end
         end
 
         default: ;

@@ -75,7 +75,8 @@ package iny_tag_pkg;
     WAIT_CLF = 3'd3,  // CLFlush tracker retires
     WAIT_ENTRY = 3'd4,  // older parked op of the line leaves
     WAIT_WT_FREE = 3'd5,  // any write tracker retires
-    WAIT_RT_FREE = 3'd6  // any read tracker of the bank retires
+    WAIT_RT_FREE = 3'd6,  // any read tracker of the bank retires
+    WAIT_CLF_FREE = 3'd7  // any CLFlush tracker retires
   } wait_e;
 
   localparam int unsigned WaitIdxW = (WrTrkW > RdTrkW) ? ((WrTrkW > EntryW) ? WrTrkW : EntryW) :

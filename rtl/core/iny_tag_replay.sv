@@ -39,11 +39,11 @@ module iny_tag_replay
     input logic    [ NumWrTrk-1:0] wt_retiring,
     input logic                    wt_all_busy,
     input logic    [NumClfTrk-1:0] clf_retiring,
+    input logic                    clf_all_busy,
 
     // occupancy
     output entry_count_t free_count,
-    output entry_count_t wt_wait_count,
-    output logic         empty
+    output entry_count_t wt_wait_count
 );
 
   logic [ReplayDepth-1:0] valid;
@@ -84,6 +84,7 @@ module iny_tag_replay
       WAIT_ENTRY: result = free_event && (free_entry == entry_t'(idx));
       WAIT_WT_FREE: result = any_wt_retiring || (!is_weak && !wt_all_busy);
       WAIT_RT_FREE: result = rt_retire_valid;
+      WAIT_CLF_FREE: result = (clf_retiring != '0) || !clf_all_busy;
       default: result = 1'b1;
     endcase
     return result || !link_active;
@@ -216,7 +217,5 @@ module iny_tag_replay
       wt_wait_count += entry_count_t'(valid[e] && (wait_kind[e] == WAIT_WT_FREE));
     end
   end
-
-  assign empty = (valid == '0);
 
 endmodule

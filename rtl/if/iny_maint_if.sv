@@ -1,10 +1,14 @@
-// Maintenance operations into the bank pipelines and CLFlush lookups.
+// Maintenance operations into the bank pipelines, CLFlush lookups and allocation, and flush status.
 interface iny_maint_if;
   import iny_pkg::*;
 
   logic [NumBanks-1:0] op_valid;
   logic [NumBanks-1:0] op_ready;
   maint_op_t op[NumBanks];
+
+  // S3 result of a MOP_FLUSH op
+  logic [NumBanks-1:0] flush_result;
+  logic [NumBanks-1:0] flush_again;  // the set still holds a valid line
 
   // S1 lookup of the CLFlush trackers, match registered for S2
   logic [NumBanks-1:0] lookup_valid;
@@ -14,7 +18,8 @@ interface iny_maint_if;
   logic [NumClfTrk-1:0] clf_busy;
   logic [NumClfTrk-1:0] clf_retiring;
 
-  // S3 allocation of a CLFlush tracker
+  // one CLFlush allocation per cycle across banks: request in S2, grant used in S3
+  logic [NumBanks-1:0] clf_req;
   logic [NumBanks-1:0] clf_free_valid;
   clf_trk_t clf_free_idx;
   logic [NumBanks-1:0] clf_alloc_valid;
@@ -23,42 +28,51 @@ interface iny_maint_if;
   burst_t clf_alloc_burst[NumBanks];
 
   // tracker occupancy seen by the flush
-  logic [NumBanks-1:0] bank_idle;  // no operation in S1..S3, replay buffer empty
+  logic [NumBanks-1:0] trackers_idle;  // registered: no read tracker of the bank and no write tracker busy
+  logic cache_flushed_pending;  // CacheFlushed requested and its GO-I not yet in
 
   modport maint(
       output op_valid,
       input op_ready,
       output op,
+      input flush_result,
+      input flush_again,
       input lookup_valid,
       input lookup_line,
       output match_valid,
       output match_idx,
       output clf_busy,
       output clf_retiring,
+      input clf_req,
       output clf_free_valid,
       output clf_free_idx,
       input clf_alloc_valid,
       input clf_alloc_line,
       input clf_alloc_port,
       input clf_alloc_burst,
-      input bank_idle
+      input trackers_idle,
+      output cache_flushed_pending
   );
   modport bank(
       input op_valid,
       output op_ready,
       input op,
+      output flush_result,
+      output flush_again,
       output lookup_valid,
       output lookup_line,
       input match_valid,
       input match_idx,
       input clf_busy,
       input clf_retiring,
+      output clf_req,
       input clf_free_valid,
       input clf_free_idx,
       output clf_alloc_valid,
       output clf_alloc_line,
       output clf_alloc_port,
       output clf_alloc_burst,
-      output bank_idle
+      output trackers_idle,
+      input cache_flushed_pending
   );
 endinterface
