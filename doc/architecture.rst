@@ -213,6 +213,20 @@ sweep ends and answer SLVERR until the link is active. The link becomes active a
 ``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the block alone therefore
 needs the link to retrain. APB stays open whenever ``rst_n`` is high.
 
+Flush and CLFlush
+-----------------
+
+A flush-class line operation first evicts a present line (M as DirtyEvict, clean lines under the clean-victim
+policy) and parks on that write tracker. It then takes one of four CLFlush trackers in ``iny_maint``, granted to one
+bank per cycle like the write trackers, which sends CLFlush and completes the AXI write at its GO-I.
+
+The whole-cache flush raises ``flush_hold``. The ports stop issuing line operations and the banks stop allocating,
+replays included. Operations that need a tracker park until the hold drops, while hits that need none still
+complete. When every read, write and CLFlush tracker is idle, each bank sweeps its sets with maintenance operations
+that evict at most one valid line each, and repeats whole passes until a pass finds nothing left. A full set takes 17
+passes. When the evicts have retired, CacheFlushed goes out on the maintenance request lane, and its GO-I ends the
+flush.
+
 Memories
 --------
 
