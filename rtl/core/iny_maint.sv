@@ -132,7 +132,8 @@ module iny_maint
 
   // RECOVERY AND LINK
   recover_state_e recover_state;
-  logic link_up_q;
+  logic link_up_q;  // previous sample for the edge, starts high
+  logic link_up_pin;  // STATUS.LINK_UP
   logic link_edge_seen;
   logic [NumBanks-1:0][SweepW-1:0] sweep_set;
   logic [NumBanks-1:0] bank_swept;
@@ -164,11 +165,14 @@ module iny_maint
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       recover_state <= RECOVER_SWEEP;
-      link_up_q <= 1'b0;
+      // A rising edge needs link_up sampled low after reset, so a link held high through reset is not one.
+      link_up_q <= 1'b1;
+      link_up_pin <= 1'b0;
       link_edge_seen <= 1'b0;
       sweep_set <= '0;
     end else begin
-      link_up_q <= link_up;
+      link_up_q   <= link_up;
+      link_up_pin <= link_up;
 
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (recover_state == RECOVER_SWEEP && maint.op_valid[bank] && maint.op_ready[bank]) begin
@@ -403,7 +407,7 @@ module iny_maint
         apb_prdata = {16'd0, ordered_id[word_addr[3:2]]};
       end
       RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, flush_busy};
-      RegStatus: apb_prdata = {29'd0, link_up_q, csr.link_active, !csr.ports_open};
+      RegStatus: apb_prdata = {29'd0, link_up_pin, csr.link_active, !csr.ports_open};
       RegErrFirstClass: begin
         apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, first_is_uqid, 4'd0, 4'(first_error.err_class)};
       end
