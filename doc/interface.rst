@@ -975,14 +975,15 @@ and is answered from the first row below that matches in its lookup (S3).
        RspIHitSE.
    * - write tracker with an issued DirtyEvict whose data has not been
        committed to a pull (pull not yet received, or received and not yet
-       committed)
+       committed) and has not left for an earlier snoop
      - RspIFwdM with the buffered data. The tracker's data-left flag is set.
    * - write tracker with an issued CleanEvictNoData, or an issued CleanEvict
        whose data has not been committed
      - RspIHitSE, no data.
    * - any other write tracker, a CLFlush tracker, or an evict whose data is
-       already committed to its pull
-     - RspIHitI.
+       already committed to its pull or has already left for an earlier snoop
+     - RspIHitI. The block gave the line up with the first answer, so a later
+       snoop finds it invalid.
    * - read tracker that has received its GO
      - The snoop waits for the install and is then looked up again. It is
        answered from the installed state.
