@@ -1,0 +1,33 @@
+# TOP-LEVEL SIMULATION HARNESS
+
+DV_RTL_F     ?= rtl/iny_dcoh.f
+DV_CHK_F     ?= rtl/iny_chk.f
+DV_MODEL_DIR ?= dv/model
+DV_OBJ_DIR   ?= obj/vsim
+DV_SIM_BIN   ?= obj/iny_sim
+DV_JOBS      ?= 2
+
+DV_SIM_SRC   := $(wildcard dv/sim/*.cpp)
+DV_SIM_HDR   := $(wildcard dv/sim/*.h)
+DV_MODEL_SRC  = $(filter-out %selftest.cpp,$(wildcard $(DV_MODEL_DIR)/*.cpp))
+DV_MODEL_HDR  = $(wildcard $(DV_MODEL_DIR)/*.h)
+DV_FILE_LISTS = $(DV_RTL_F) $(wildcard $(DV_CHK_F))
+DV_RTL_SRC    = $(shell sed -e 's/\#.*//' -e 's://.*::' $(DV_FILE_LISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]' | grep -v '^[[:space:]]*$$')
+
+DV_VERILATOR_FLAGS := --cc --exe --build -j $(DV_JOBS) --top-module iny_dcoh \
+	--x-initial unique --x-assign unique --assert -O2 -Wno-fatal
+
+.PHONY: sim sim-test
+
+sim: $(DV_SIM_BIN)
+
+$(DV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) dv/dv.mk
+	@test -f $(DV_RTL_F) || { echo "dv.mk: missing $(DV_RTL_F)"; exit 1; }
+	@mkdir -p $(DV_OBJ_DIR) $(dir $(DV_SIM_BIN))
+	verilator $(DV_VERILATOR_FLAGS) $(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_OBJ_DIR) \
+		-CFLAGS "-std=c++17 -I$(abspath dv/sim) -I$(abspath $(DV_MODEL_DIR)) -I$(abspath sw)" \
+		-o $(abspath $(DV_SIM_BIN)) \
+		$(abspath $(DV_SIM_SRC)) $(abspath $(DV_MODEL_SRC))
+
+sim-test: $(DV_SIM_BIN)
+	DV_SIM_BIN=$(DV_SIM_BIN) bash dv/run_tests.sh

@@ -1,0 +1,966 @@
+#include "iny_host.h"
+
+#include <algorithm>
+
+#include "iny_scoreboard.h"
+
+namespace {
+
+constexpr int kReqDepthBlock = 64;  // H2D Req credits, one per snoop tracker
+constexpr int kRspDepthBlock = 8;
+constexpr int kDataDepthBlock = 8;
+constexpr uint64_t kApplyBound = 16;  // cycles from an H2D Rsp or Data transfer to its credit
+constexpr int kReadyLowMost = 8;      // H2D Rsp and Data ready low in a row while active
+constexpr uint64_t kFullLine = ~0ull;
+
+bool is_read(uint32_t op) { return op <= iny::d2h_req::RdOwnNoData; }
+bool is_evict(uint32_t op) {
+  return op == iny::d2h_req::DirtyEvict || op == iny::d2h_req::CleanEvict ||
+         op == iny::d2h_req::CleanEvictNoData;
+}
+bool full_line_pull(uint32_t op) {
+  return op == iny::d2h_req::DirtyEvict || op == iny::d2h_req::CleanEvict ||
+         op == iny::d2h_req::ItoMWr || op == iny::d2h_req::WOWrInvF;
+}
+bool cqid_fits(uint32_t op, uint32_t cqid) {
+  if (is_read(op)) return cqid < iny::kCqidReadEnd;
+  if (op == iny::d2h_req::CLFlush) return cqid >= iny::kCqidClflushBase && cqid < iny::kCqidCacheFlushed;
+  if (op == iny::d2h_req::CacheFlushed) return cqid == iny::kCqidCacheFlushed;
+  return cqid >= iny::kCqidWriteBase && cqid < iny::kCqidClflushBase;
+}
+
+const char *req_name(uint32_t op) {
+  static const char *names[] = {"RdShared", "RdAny", "RdOwn", "RdOwnNoData", "DirtyEvict",
+                                "CleanEvict", "CleanEvictNoData", "WrInv", "ItoMWr", "WOWrInv",
+                                "WOWrInvF", "CLFlush", "CacheFlushed"};
+  return op < 13 ? names[op] : "illegal";
+}
+
+}  // namespace
+
+HostModel::HostModel(Dut &dut, Scoreboard &scoreboard, uint64_t seed)
+    : dut_(dut), scoreboard_(scoreboard), rng_(seed ^ 0x5eed0f4057ull), seed_(seed) {
+  requests_.resize(iny::kCqidCacheFlushed + 1);
+  recent_.reserve(8192);
+}
+
+// MEMORY IMAGE
+void HostModel::initial_line(uint64_t line, uint8_t *out) const {
+  for (int word = 0; word < 8; ++word) {
+    const uint64_t v = mix64(seed_ * 0x100000001b3ull ^ (line << 3 | word));
+    memcpy(out + word * 8, &v, 8);
+  }
+}
+
+void HostModel::line(uint64_t line, uint8_t *out) const {
+  auto it = memory_.find(line);
+  if (it == memory_.end())
+    initial_line(line, out);
+  else
+    memcpy(out, it->second.data(), kLineBytes);
+}
+
+void HostModel::apply(uint64_t line_addr, const uint8_t *data, uint64_t be) {
+  auto it = memory_.find(line_addr);
+  if (it == memory_.end()) {
+    std::array<uint8_t, kLineBytes> fresh;
+    initial_line(line_addr, fresh.data());
+    it = memory_.emplace(line_addr, fresh).first;
+  }
+  for (int i = 0; i < kLineBytes; ++i)
+    if (be >> i & 1) it->second[i] = data[i];
+}
+
+// HELPERS
+uint64_t HostModel::latency(bool write) {
+  const double ns = (write && knobs.wr_lat_ns >= 0) ? knobs.wr_lat_ns : knobs.lat_ns;
+  if (ns >= 0) return std::max<uint64_t>(1, ns_to_cycles(ns));
+  return rng_.range(ns_to_cycles(200), ns_to_cycles(900));
+}
+
+uint32_t HostModel::new_uqid() {
+  for (;;) {
+    const uint32_t uqid = next_uqid_;
+    next_uqid_ = next_uqid_ == 4095 ? 1 : next_uqid_ + 1;
+    if (!pulls_.count(uqid) && !snoops_.count(uqid)) return uqid;
+  }
+}
+
+bool HostModel::line_fill_pending(uint64_t line_addr) const {
+  auto it = lines_.find(line_addr);
+  if (it == lines_.end() || it->second.cqid < 0) return false;
+  const Request &r = requests_[it->second.cqid];
+  return r.read && !(r.go_done && (r.data_done || r.op == iny::d2h_req::RdOwnNoData));
+}
+
+void HostModel::schedule(uint64_t at, uint32_t cqid, Event event) {
+  timed_.push({at, cqid, requests_[cqid].gen, event});
+}
+
+void HostModel::note_recent(uint64_t line_addr, uint64_t cycle) {
+  if (recent_.size() < 8192) {
+    recent_.push_back({line_addr, cycle});
+  } else {
+    recent_[recent_next_] = {line_addr, cycle};
+    recent_next_ = (recent_next_ + 1) % recent_.size();
+  }
+}
+
+bool HostModel::idle() const {
+  if (!sweep_.empty() || !pulls_.empty() || !snoops_.empty() || !rsp_q_.empty() || !data_q_.empty() ||
+      !req_q_.empty() || !timed_.empty() || !blocked_.empty())
+    return false;
+  for (const Request &r : requests_)
+    if (r.busy) return false;
+  return true;
+}
+
+void HostModel::check_drained(uint64_t cycle) {
+  for (uint32_t cqid = 0; cqid < requests_.size(); ++cqid) {
+    const Request &r = requests_[cqid];
+    if (r.busy)
+      errors().fail(cycle, "host", "%s cqid %u line 0x%llx still open at the end", req_name(r.op),
+                    cqid, static_cast<unsigned long long>(r.line));
+  }
+  for (const auto &p : pulls_)
+    errors().fail(cycle, "host", "pull uqid %u for cqid %u line 0x%llx never got its data",
+                  p.first, p.second.cqid, static_cast<unsigned long long>(p.second.line));
+  for (const auto &s : snoops_)
+    errors().fail(cycle, "host", "snoop uqid %u line 0x%llx never completed (rsp %d data %d)",
+                  s.first, static_cast<unsigned long long>(s.second.line), s.second.rsp,
+                  s.second.data);
+}
+
+void HostModel::print_state(FILE *out) const {
+  int busy = 0;
+  for (const Request &r : requests_) busy += r.busy;
+  fprintf(out,
+          "host: link %s, credits held by the block D2H Req %d Rsp %d Data %d, by the host H2D Req %d "
+          "Rsp %d Data %d, queued H2D Req %zu Rsp %zu Data %zu, open requests %d, pulls %zu, snoops %zu\n",
+          active_ ? "active" : (rising_ ? "rising" : "down"), d2h_req_credits_, d2h_rsp_credits_,
+          d2h_data_credits_, h2d_req_credits_, h2d_rsp_credits_, h2d_data_credits_, req_q_.size(),
+          rsp_q_.size(), data_q_.size(), busy, pulls_.size(), snoops_.size());
+}
+
+// LINK
+void HostModel::link_lost(uint64_t cycle) {
+  lost_at_ = cycle;
+  early_ready_seen_ = early_credit_seen_ = false;
+  for (Request &r : requests_) {
+    r.busy = false;
+    r.gen = gen_++;
+  }
+  lines_.clear();
+  pulls_.clear();
+  snoops_.clear();
+  while (!timed_.empty()) timed_.pop();
+  blocked_.clear();
+  sweep_.clear();
+  recent_.clear();
+  recent_next_ = 0;
+  rsp_q_.clear();
+  data_q_.clear();
+  req_q_.clear();
+  rsp_queued_ = rsp_accepted_ = 0;
+  rsp_shown_ = 0;
+  data_shown_ = req_shown_ = false;
+  h2d_req_credits_ = h2d_rsp_credits_ = h2d_data_credits_ = 0;
+  d2h_req_credits_ = d2h_rsp_credits_ = d2h_data_credits_ = 0;
+  req_return_.clear();
+  rsp_return_.clear();
+  data_return_.clear();
+  req_stable_[0] = req_stable_[1] = rsp_stable_ = data_stable_ = StableCheck();
+  rsp_owed_.clear();
+  data_owed_.clear();
+  rsp_showing_ = false;
+  active_ = rising_ = credits_given_ = false;
+}
+
+void HostModel::link_rising(uint64_t cycle) {
+  rising_ = true;
+  // The block counts credit returns from the start of recovery, so the depth can go at once,
+  // unless link_up was low too briefly for the block to have started its recovery yet.
+  if (cycle > lost_at_ + 2 * kLinkSampleDelay && rng_.chance(0.5)) give_credits(cycle);
+}
+
+void HostModel::give_credits(uint64_t cycle) {
+  credits_given_ = true;
+  for (int i = 0; i < knobs.req_depth; ++i) req_return_.push_back(cycle);
+  for (int i = 0; i < knobs.rsp_depth; ++i) rsp_return_.push_back(cycle);
+  for (int i = 0; i < knobs.data_depth; ++i) data_return_.push_back(cycle);
+}
+
+// D2H REQUESTS
+void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint64_t cycle) {
+  if (op > iny::d2h_req::CacheFlushed) {
+    errors().fail(cycle, "host", "D2H Req opcode %u out of range", op);
+    return;
+  }
+  if (!cqid_fits(op, cqid))
+    errors().fail(cycle, "host", "%s with cqid %u outside its range", req_name(op), cqid);
+  if (cqid >= requests_.size()) return;
+  Request &r = requests_[cqid];
+  if (r.busy) {
+    errors().fail(cycle, "host", "%s reuses cqid %u while %s line 0x%llx is open", req_name(op),
+                  cqid, req_name(r.op), static_cast<unsigned long long>(r.line));
+    return;
+  }
+
+  bool taken = false;
+  if (op != iny::d2h_req::CacheFlushed) {
+    LineInfo &li = info(line_addr);
+    if (li.cqid >= 0)
+      errors().fail(cycle, "host", "%s cqid %u on line 0x%llx while %s cqid %d is open",
+                    req_name(op), cqid, static_cast<unsigned long long>(line_addr),
+                    req_name(requests_[li.cqid].op), li.cqid);
+    li.cqid = cqid;
+    if (op == iny::d2h_req::DirtyEvict && li.sf != SF_E && !li.snooped_away)
+      errors().fail(cycle, "host", "DirtyEvict of line 0x%llx the snoop filter has not given out as E/M",
+                    static_cast<unsigned long long>(line_addr));
+    if ((op == iny::d2h_req::CleanEvict || op == iny::d2h_req::CleanEvictNoData) &&
+        li.sf == SF_I && !li.snooped_away)
+      errors().fail(cycle, "host", "%s of line 0x%llx the snoop filter says the device does not hold",
+                    req_name(op), static_cast<unsigned long long>(line_addr));
+    if (!is_read(op)) li.sf = SF_I;
+    taken = li.snooped_away;
+    li.snooped_away = false;
+    if (knobs.recent_any_request) note_recent(line_addr, cycle);
+  }
+
+  r = Request();
+  r.busy = true;
+  r.op = op;
+  r.line = line_addr;
+  r.gen = gen_++;
+  r.read = is_read(op);
+  r.taken = taken;
+  if (r.read)
+    ++stats.reads;
+  else
+    ++stats.writes;
+  schedule(cycle + latency(!r.read), cqid, r.read ? EV_READ : EV_WRITE);
+}
+
+// ANSWERS
+bool HostModel::answer_read(uint32_t cqid, uint64_t cycle) {
+  Request &r = requests_[cqid];
+  LineInfo &li = info(r.line);
+  if (li.snoop || li.pull) return false;
+
+  const bool err = rng_.chance(knobs.go_err);
+  const double u = rng_.unit();
+  switch (r.op) {
+    case iny::d2h_req::RdShared:
+      r.go_state = err ? iny::go_state::Err : (u < knobs.go_i ? iny::go_state::I : iny::go_state::S);
+      break;
+    case iny::d2h_req::RdAny:
+      if (err)
+        r.go_state = iny::go_state::Err;
+      else if (u < knobs.go_i)
+        r.go_state = iny::go_state::I;
+      else if (u < knobs.go_i + knobs.go_s)
+        r.go_state = iny::go_state::S;
+      else
+        r.go_state = rng_.chance(knobs.go_m) ? iny::go_state::M : iny::go_state::E;
+      break;
+    default:
+      r.go_state = err ? iny::go_state::Err
+                       : (rng_.chance(knobs.go_m) ? iny::go_state::M : iny::go_state::E);
+      break;
+  }
+  if (err) ++stats.go_err;
+
+  const bool data = r.op != iny::d2h_req::RdOwnNoData;
+  line(r.line, r.data);
+  r.poison = data && rng_.chance(knobs.poison);
+  if (r.poison) ++stats.poison;
+  r.remaining = data ? 2 : 1;
+  r.answered = true;
+  schedule(cycle + rng_.below(knobs.data_jitter + 1), cqid, EV_GO);
+  if (data) schedule(cycle + rng_.below(knobs.data_jitter + 1), cqid, EV_DATA);
+  return true;
+}
+
+bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
+  Request &r = requests_[cqid];
+  LineInfo &li = info(r.line);
+  if (li.pull || li.snoop) return false;
+
+  const bool err = rng_.chance(knobs.wr_err);
+  r.answered = true;
+  r.remaining = 1;
+  switch (r.op) {
+    case iny::d2h_req::DirtyEvict:
+    case iny::d2h_req::ItoMWr:
+      if (err) ++stats.wr_err;
+      queue_pull(err ? iny::h2d_rsp::GO_ERR_WritePull : iny::h2d_rsp::GO_WritePull, cqid, false);
+      break;
+    case iny::d2h_req::CleanEvict:
+      // Once a snoop has taken the line, its CleanEvict data is dropped or discarded here.
+      if (rng_.chance(knobs.clean_drop))
+        queue_rsp(iny::h2d_rsp::GO_WritePull_Drop, cqid, iny::go_state::I, 0);
+      else
+        queue_pull(iny::h2d_rsp::GO_WritePull, cqid, false);
+      break;
+    case iny::d2h_req::WrInv:
+      if (rng_.chance(knobs.wrinv_split)) {
+        // WritePull, then GO-I or GO-Err once the data is in
+        r.remaining = 2;
+        r.go_state = err ? iny::go_state::Err : iny::go_state::I;
+        if (err) ++stats.go_err;
+        queue_pull(iny::h2d_rsp::WritePull, cqid, true);
+      } else if (err) {
+        ++stats.wr_err;
+        queue_pull(iny::h2d_rsp::GO_ERR_WritePull, cqid, false);
+      } else {
+        queue_pull(iny::h2d_rsp::GO_WritePull, cqid, false);
+      }
+      break;
+    case iny::d2h_req::WOWrInv:
+    case iny::d2h_req::WOWrInvF:
+      if (err) {
+        ++stats.wr_err;
+        if (rng_.chance(knobs.extcmp_first)) {
+          // ExtCmp, then GO_ERR_WritePull taken as the pull
+          r.remaining = 2;
+          r.pull_error = true;
+          queue_rsp(iny::h2d_rsp::ExtCmp, cqid, iny::go_state::I, 0);
+          schedule(cycle + rng_.range(1, 16), cqid, EV_PULL);
+        } else {
+          queue_pull(iny::h2d_rsp::GO_ERR_WritePull, cqid, false);
+        }
+      } else {
+        r.remaining = 2;
+        if (rng_.chance(knobs.extcmp_first)) {
+          queue_rsp(iny::h2d_rsp::ExtCmp, cqid, iny::go_state::I, 0);
+          schedule(cycle + rng_.range(1, 16), cqid, EV_PULL);
+        } else {
+          queue_pull(iny::h2d_rsp::Fast_GO_WritePull, cqid, false);
+          schedule(cycle + rng_.range(1, latency(true) / 2 + 1), cqid, EV_EXTCMP);
+        }
+      }
+      break;
+    default:  // CleanEvictNoData, CLFlush, CacheFlushed
+      queue_rsp(iny::h2d_rsp::GO, cqid, iny::go_state::I, 0);
+      break;
+  }
+
+  // The race where GO_WritePull overtook a snoop sent just before it: the snoop follows the pull
+  // on the ports, while the pull is still active.
+  if (is_evict(r.op) && snoops_enabled && rng_.chance(knobs.overtake)) {
+    const double u = rng_.unit();
+    if (snoop(r.line, u < 0.5 ? iny::h2d_req::SnpInv : iny::h2d_req::SnpData, true)) ++stats.overtakes;
+  }
+  return true;
+}
+
+void HostModel::queue_rsp(uint32_t opcode, uint32_t cqid, uint32_t go_state, uint32_t uqid) {
+  rsp_q_.push_back({opcode, cqid, go_state, uqid, requests_[cqid].gen});
+  ++rsp_queued_;
+}
+
+void HostModel::queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
+  Request &r = requests_[cqid];
+  const uint32_t uqid = new_uqid();
+  const bool discard = opcode == iny::h2d_rsp::GO_ERR_WritePull ||
+                       (r.op == iny::d2h_req::CleanEvict && r.taken);
+  pulls_[uqid] = {cqid, r.op, r.line, discard, follow_go_i, r.gen};
+  info(r.line).pull = uqid;
+  queue_rsp(opcode, cqid, iny::go_state::I, uqid);
+  ++stats.pulls;
+}
+
+void HostModel::run_event(const Timed &t, uint64_t cycle) {
+  Request &r = requests_[t.cqid];
+  if (!r.busy || r.gen != t.gen) return;
+  switch (t.event) {
+    case EV_READ:
+      if (!answer_read(t.cqid, cycle)) blocked_.push_back(t);
+      break;
+    case EV_WRITE:
+      if (!answer_write(t.cqid, cycle)) blocked_.push_back(t);
+      break;
+    case EV_GO:
+      queue_rsp(iny::h2d_rsp::GO, t.cqid, r.go_state, 0);
+      if (snoops_enabled && rng_.chance(knobs.go_snoop)) {
+        const double u = rng_.unit();
+        if (snoop(r.line, u < 0.34 ? iny::h2d_req::SnpInv
+                                   : (u < 0.67 ? iny::h2d_req::SnpData : iny::h2d_req::SnpCur)))
+          ++stats.go_snoop[std::min<uint32_t>(r.go_state, 4)];
+      }
+      break;
+    case EV_DATA: {
+      DataMsg msg;
+      msg.cqid = t.cqid;
+      memcpy(msg.data, r.data, kLineBytes);
+      msg.poison = r.poison;
+      msg.gen = r.gen;
+      data_q_.push_back(msg);
+      break;
+    }
+    case EV_EXTCMP:
+      queue_rsp(iny::h2d_rsp::ExtCmp, t.cqid, iny::go_state::I, 0);
+      break;
+    case EV_GO_I:
+      queue_rsp(iny::h2d_rsp::GO, t.cqid, r.go_state, 0);
+      break;
+    case EV_PULL:
+      queue_pull(r.pull_error ? iny::h2d_rsp::GO_ERR_WritePull : iny::h2d_rsp::Fast_GO_WritePull,
+                 t.cqid, false);
+      break;
+  }
+}
+
+void HostModel::message_done(uint32_t cqid, uint64_t gen, uint64_t) {
+  Request &r = requests_[cqid];
+  if (!r.busy || r.gen != gen) return;
+  if (--r.remaining == 0) release(cqid);
+}
+
+void HostModel::release(uint32_t cqid) {
+  Request &r = requests_[cqid];
+  r.busy = false;
+  if (r.op != iny::d2h_req::CacheFlushed) {
+    LineInfo &li = info(r.line);
+    if (li.cqid == static_cast<int>(cqid)) li.cqid = -1;
+  }
+}
+
+// SNOOPS
+bool HostModel::snoop(uint64_t line_addr, uint32_t opcode, bool behind_pull) {
+  LineInfo &li = info(line_addr);
+  if (li.snoop || (li.pull && !behind_pull)) return false;
+  const uint32_t uqid = new_uqid();
+  Snoop s;
+  s.op = opcode;
+  s.line = line_addr;
+  s.measured = snoops_enabled;
+  snoops_[uqid] = s;
+  li.snoop = uqid;
+  req_q_.push_back({uqid, opcode, line_addr, rsp_queued_});
+  ++stats.snoops;
+  return true;
+}
+
+void HostModel::snoop_all_held() {
+  std::vector<uint64_t> held;
+  for (const auto &entry : lines_)
+    if (entry.second.sf != SF_I) held.push_back(entry.first);
+  std::sort(held.begin(), held.end());
+  sweep_.assign(held.begin(), held.end());
+}
+
+// The sweep goes out a few snoops at a time, because UQIDs and H2D Req credits are limited.
+void HostModel::sweep_step() {
+  while (!sweep_.empty() && static_cast<int>(req_q_.size()) < knobs.snoop_queue_max) {
+    if (!snoop(sweep_.front(), iny::h2d_req::SnpInv)) {
+      sweep_.push_back(sweep_.front());  // busy with a pull, try again later
+      sweep_.pop_front();
+      return;
+    }
+    sweep_.pop_front();
+  }
+}
+
+void HostModel::pick_snoop(uint64_t cycle) {
+  if (!snoops_enabled || !active_ || static_cast<int>(req_q_.size()) >= knobs.snoop_queue_max)
+    return;
+  if (!rng_.chance(knobs.snoop_rate)) return;
+
+  uint64_t target = 0;
+  bool found = false;
+  const double u = rng_.unit();
+  if (u < knobs.aim_fill) {
+    for (int tries = 0; tries < 16 && !found; ++tries) {
+      const Request &r = requests_[rng_.below(iny::kCqidReadEnd)];
+      if (r.busy && r.read) {
+        target = r.line;
+        found = true;
+      }
+    }
+  } else if (u < knobs.aim_fill + knobs.aim_evict) {
+    for (int tries = 0; tries < 16 && !found; ++tries) {
+      const Request &r = requests_[iny::kCqidWriteBase + rng_.below(64)];
+      if (r.busy && is_evict(r.op) && !r.answered) {
+        target = r.line;
+        found = true;
+      }
+    }
+  }
+  if (!found && !recent_.empty()) {
+    for (int tries = 0; tries < 8 && !found; ++tries) {
+      const auto &entry = recent_[rng_.below(recent_.size())];
+      if (entry.second + knobs.recent_window >= cycle) {
+        target = entry.first;
+        found = true;
+      }
+    }
+  }
+  if (!found) return;
+
+  const double v = rng_.unit();
+  const uint32_t op = v < knobs.snp_inv ? iny::h2d_req::SnpInv
+                      : v < knobs.snp_inv + knobs.snp_data ? iny::h2d_req::SnpData
+                                                           : iny::h2d_req::SnpCur;
+  snoop(target, op);
+}
+
+void HostModel::finish_snoop(uint32_t uqid) {
+  auto it = snoops_.find(uqid);
+  LineInfo &li = info(it->second.line);
+  if (li.snoop == uqid) li.snoop = 0;
+  snoops_.erase(it);
+}
+
+void HostModel::on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle) {
+  auto it = snoops_.find(uqid);
+  if (it == snoops_.end() || !it->second.accepted) {
+    errors().fail(cycle, "host", "D2H Rsp opcode %u for uqid %u with no snoop outstanding", opcode,
+                  uqid);
+    return;
+  }
+  Snoop &s = it->second;
+  if (s.rsp) {
+    errors().fail(cycle, "host", "second D2H Rsp for snoop uqid %u", uqid);
+    return;
+  }
+  if (opcode > iny::d2h_rsp::RspIFwdM) {
+    errors().fail(cycle, "host", "D2H Rsp opcode %u out of range", opcode);
+    return;
+  }
+  const bool invalid = opcode == iny::d2h_rsp::RspIHitI || opcode == iny::d2h_rsp::RspIHitSE ||
+                       opcode == iny::d2h_rsp::RspIFwdM;
+  if (s.op == iny::h2d_req::SnpInv && !invalid)
+    errors().fail(cycle, "host", "SnpInv uqid %u line 0x%llx answered with opcode %u", uqid,
+                  static_cast<unsigned long long>(s.line), opcode);
+  if (s.op == iny::h2d_req::SnpData && opcode == iny::d2h_rsp::RspVHitV)
+    errors().fail(cycle, "host", "SnpData uqid %u answered RspVHitV", uqid);
+
+  ++stats.snoop_answers[std::min<uint32_t>(s.op, 2)][opcode];
+  const uint32_t latency_cycles = static_cast<uint32_t>(rsp_first_valid_ - s.accept);
+  if (s.measured) {
+    stats.snoop_lat_all.push_back(latency_cycles);
+    if (s.clear) stats.snoop_lat_clear.push_back(latency_cycles);
+  }
+
+  LineInfo &li = info(s.line);
+  const Sf before = li.sf;
+  // RspIHitI did not see a GO accepted after the snoop, so the block keeps what that GO gave.
+  const bool missed_go = opcode == iny::d2h_rsp::RspIHitI && li.go_at > s.accept;
+  if (invalid && !missed_go)
+    li.sf = SF_I;
+  else if (opcode == iny::d2h_rsp::RspSHitSE || opcode == iny::d2h_rsp::RspSFwdM)
+    li.sf = SF_S;
+  if ((before != SF_I && li.sf == SF_I) || (before == SF_E && li.sf == SF_S))
+    li.snooped_away = true;
+  if (invalid && li.cqid >= 0 && is_evict(requests_[li.cqid].op)) requests_[li.cqid].taken = true;
+
+  s.rsp = true;
+  s.fwd = opcode == iny::d2h_rsp::RspSFwdM || opcode == iny::d2h_rsp::RspIFwdM;
+  if (s.data) {
+    if (!s.fwd)
+      errors().fail(cycle, "host", "snoop uqid %u got data but answered without Fwd", uqid);
+    else
+      apply(s.line, s.early, s.early_be);
+  }
+  if (!s.fwd || s.data) finish_snoop(uqid);
+}
+
+// D2H DATA
+void HostModel::on_d2h_data(uint32_t uqid, const uint8_t *data, uint64_t be, bool bogus,
+                            bool poison, uint64_t cycle) {
+  (void)poison;
+  auto pull = pulls_.find(uqid);
+  if (pull != pulls_.end()) {
+    const Pull p = pull->second;
+    pulls_.erase(pull);
+    ++stats.pull_data;
+    LineInfo &li = info(p.line);
+    if (li.pull == uqid) li.pull = 0;
+    if (bogus) {
+      ++stats.bogus;
+      if (!is_evict(p.op))
+        errors().fail(cycle, "host", "Bogus data for %s pull uqid %u", req_name(p.op), uqid);
+    }
+    if (full_line_pull(p.op) && be != kFullLine)
+      errors().fail(cycle, "host", "%s pull uqid %u with byte enables 0x%016llx", req_name(p.op),
+                    uqid, static_cast<unsigned long long>(be));
+    if (!bogus && !p.discard) apply(p.line, data, be);
+    Request &r = requests_[p.cqid];
+    if (p.follow_go_i && r.busy && r.gen == p.gen)
+      schedule(cycle + rng_.range(1, 8), p.cqid, EV_GO_I);
+    return;
+  }
+
+  auto snp = snoops_.find(uqid);
+  if (snp != snoops_.end() && snp->second.accepted) {
+    Snoop &s = snp->second;
+    if (s.data) {
+      errors().fail(cycle, "host", "second D2H Data for snoop uqid %u", uqid);
+      return;
+    }
+    if (bogus) errors().fail(cycle, "host", "Bogus data for snoop uqid %u", uqid);
+    if (be != kFullLine)
+      errors().fail(cycle, "host", "snoop data uqid %u with byte enables 0x%016llx", uqid,
+                    static_cast<unsigned long long>(be));
+    s.data = true;
+    if (!s.rsp) {
+      memcpy(s.early, data, kLineBytes);
+      s.early_be = bogus ? 0 : be;
+    } else if (!s.fwd) {
+      errors().fail(cycle, "host", "D2H Data for snoop uqid %u answered without Fwd", uqid);
+    } else {
+      if (!bogus) apply(s.line, data, be);
+      finish_snoop(uqid);
+    }
+    return;
+  }
+  errors().fail(cycle, "host", "D2H Data for uqid %u with no pull or snoop outstanding", uqid);
+}
+
+void HostModel::on_h2d_rsp(const RspMsg &msg, uint64_t cycle) {
+  Request &r = requests_[msg.cqid];
+  if (!r.busy || r.gen != msg.gen) return;
+  if (msg.opcode == iny::h2d_rsp::GO && r.read) {
+    r.go_done = true;
+    LineInfo &li = info(r.line);
+    li.go_at = cycle;
+    switch (msg.go_state) {
+      case iny::go_state::M:
+      case iny::go_state::E:
+        li.sf = SF_E;
+        note_recent(r.line, cycle);
+        break;
+      case iny::go_state::S:
+        li.sf = SF_S;
+        note_recent(r.line, cycle);
+        break;
+      default:
+        li.sf = SF_I;
+        break;
+    }
+  }
+  message_done(msg.cqid, msg.gen, cycle);
+}
+
+// SAMPLE BEFORE THE EDGE
+void HostModel::observe(uint64_t cycle, bool in_reset) {
+  Viny_dcoh &t = dut_.top();
+  if (in_reset) return;
+
+  // block credits for H2D, counted before any use this cycle
+  const int req_ret = t.h2d_req_credit_return;
+  const int rsp_ret = t.h2d_rsp_credit_return;
+  const int data_ret = t.h2d_data_credit_return;
+
+  // H2D Rsp
+  if (rsp_shown_ && t.h2d_rsp_ready) {
+    last_progress_ = cycle;
+    for (int lane = 0; lane < rsp_shown_; ++lane) {
+      const RspMsg msg = rsp_q_.front();
+      rsp_q_.pop_front();
+      ++rsp_accepted_;
+      --h2d_rsp_credits_;
+      rsp_owed_.push_back(cycle);
+      H2dRsp rec{lane, msg.opcode, msg.cqid, msg.go_state, msg.uqid, cycle};
+      scoreboard_.h2d_rsp(rec);
+      ++stats.h2d_rsp_ops[msg.opcode & 7];
+      if (msg.opcode == iny::h2d_rsp::GO) ++stats.go_states[msg.go_state & 7];
+      INY_TRACE("%llu h2d_rsp%d op %u cqid %u go %u uqid %u\n", static_cast<unsigned long long>(cycle),
+                lane, msg.opcode, msg.cqid, msg.go_state, msg.uqid);
+      on_h2d_rsp(msg, cycle);
+    }
+    rsp_shown_ = 0;
+  }
+
+  // H2D Data
+  if (data_shown_ && t.h2d_data_ready) {
+    last_progress_ = cycle;
+    const DataMsg msg = data_q_.front();
+    data_q_.pop_front();
+    --h2d_data_credits_;
+    data_owed_.push_back(cycle);
+    data_shown_ = false;
+    H2dData rec;
+    rec.cqid = msg.cqid;
+    memcpy(rec.data, msg.data, kLineBytes);
+    rec.poison = msg.poison;
+    rec.cycle = cycle;
+    scoreboard_.h2d_data(rec);
+    INY_TRACE("%llu h2d_data cqid %u poison %d\n", static_cast<unsigned long long>(cycle), msg.cqid,
+              msg.poison);
+    if (cycle >= window_start && cycle < window_end) ++window_h2d;
+    Request &r = requests_[msg.cqid];
+    if (r.busy && r.gen == msg.gen) r.data_done = true;
+    message_done(msg.cqid, msg.gen, cycle);
+  }
+
+  // H2D Req
+  if (req_shown_ && t.h2d_req_ready) {
+    last_progress_ = cycle;
+    const SnoopMsg msg = req_q_.front();
+    req_q_.pop_front();
+    --h2d_req_credits_;
+    req_shown_ = false;
+    Snoop &s = snoops_[msg.uqid];
+    s.accepted = true;
+    s.accept = cycle;
+    s.clear = !line_fill_pending(msg.line);
+    H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
+    scoreboard_.h2d_req(rec);
+    INY_TRACE("%llu h2d_req op %u uqid %u line 0x%llx fill_pending %d\n",
+              static_cast<unsigned long long>(cycle), msg.op, msg.uqid,
+              static_cast<unsigned long long>(msg.line), !s.clear);
+  }
+
+  // readies stay low until the link is active, and credits come within their bound
+  if (!active_ && !rising_ && cycle > lost_at_ + kLinkSampleDelay &&
+      (t.h2d_req_ready || t.h2d_rsp_ready || t.h2d_data_ready) && !early_ready_seen_) {
+    errors().fail(cycle, "host", "H2D ready high while the link is not active");
+    early_ready_seen_ = true;
+  }
+  if (active_) {
+    rsp_low_ = t.h2d_rsp_ready ? 0 : rsp_low_ + 1;
+    data_low_ = t.h2d_data_ready ? 0 : data_low_ + 1;
+    if (rsp_low_ == kReadyLowMost + 1)
+      errors().fail(cycle, "host", "h2d_rsp_ready low for more than %d cycles", kReadyLowMost);
+    if (data_low_ == kReadyLowMost + 1)
+      errors().fail(cycle, "host", "h2d_data_ready low for more than %d cycles", kReadyLowMost);
+    for (int i = 0; i < rsp_ret && !rsp_owed_.empty(); ++i) rsp_owed_.pop_front();
+    for (int i = 0; i < data_ret && !data_owed_.empty(); ++i) data_owed_.pop_front();
+    if (!rsp_owed_.empty() && rsp_owed_.front() + kApplyBound < cycle) {
+      errors().fail(cycle, "host", "H2D Rsp credit not returned within %llu cycles",
+                    static_cast<unsigned long long>(kApplyBound));
+      rsp_owed_.pop_front();
+    }
+    if (!data_owed_.empty() && data_owed_.front() + kApplyBound < cycle) {
+      errors().fail(cycle, "host", "H2D Data credit not returned within %llu cycles",
+                    static_cast<unsigned long long>(kApplyBound));
+      data_owed_.pop_front();
+    }
+  }
+
+  // Credits returned while the link is down mean nothing and are dropped, as the link layer would.
+  // The block needs a few cycles to see link_up fall, so only later ones are an error.
+  const bool returned = req_ret || rsp_ret || data_ret;
+  const bool stale = !active_ && cycle <= lost_at_ + kLinkSampleDelay;
+  if (returned && !active_ && (!rising_ || stale)) {
+    if (!stale && !early_credit_seen_) {
+      errors().fail(cycle, "host", "H2D credits returned while the link is down or recovering");
+      early_credit_seen_ = true;
+    }
+  } else {
+    h2d_req_credits_ += req_ret;
+    h2d_rsp_credits_ += rsp_ret;
+    h2d_data_credits_ += data_ret;
+  }
+  if (returned && !active_ && rising_ && !stale) {
+    active_ = true;
+    rising_ = false;
+    rsp_low_ = data_low_ = 0;
+    // the initial depth does not answer any transfer
+    rsp_owed_.clear();
+    data_owed_.clear();
+    if (!credits_given_) give_credits(cycle);
+  }
+  // reported once per excursion above the depth
+  const bool over_req = h2d_req_credits_ > kReqDepthBlock;
+  const bool over_rsp = h2d_rsp_credits_ > kRspDepthBlock;
+  const bool over_data = h2d_data_credits_ > kDataDepthBlock;
+  if (over_req && !over_req_)
+    errors().fail(cycle, "host", "block holds out %d H2D Req credits, more than its %d snoop trackers",
+                  h2d_req_credits_, kReqDepthBlock);
+  if (over_rsp && !over_rsp_)
+    errors().fail(cycle, "host", "block holds out %d H2D Rsp credits, depth is %d", h2d_rsp_credits_,
+                  kRspDepthBlock);
+  if (over_data && !over_data_)
+    errors().fail(cycle, "host", "block holds out %d H2D Data credits, depth is %d",
+                  h2d_data_credits_, kDataDepthBlock);
+  over_req_ = over_req;
+  over_rsp_ = over_rsp;
+  over_data_ = over_data;
+
+  if (!active_) {
+    d2h_req_credits_ += t.d2h_req_credit_return;
+    d2h_rsp_credits_ += t.d2h_rsp_credit_return;
+    d2h_data_credits_ += t.d2h_data_credit_return;
+    return;
+  }
+
+  // D2H Req: lane rules, credits and stability
+  const bool v0 = *dut_.d2h_req[0].valid, v1 = *dut_.d2h_req[1].valid;
+  if (v1 && !v0) errors().fail(cycle, "host", "D2H Req lane 1 valid without lane 0");
+  const int lanes = v0 + v1;
+  if (lanes > d2h_req_credits_)
+    errors().fail(cycle, "host", "D2H Req shows %d messages with %d credits", lanes,
+                  d2h_req_credits_);
+  for (int lane = 0; lane < 2; ++lane) {
+    const D2hReqPins &p = dut_.d2h_req[lane];
+    req_stable_[lane].sample(cycle, lane ? "D2H Req lane 1" : "D2H Req lane 0", *p.valid,
+                             t.d2h_req_ready, {*p.opcode, *p.cqid, *p.addr});
+  }
+  if (lanes && t.d2h_req_ready) {
+    last_progress_ = cycle;
+    d2h_req_credits_ -= lanes;
+    for (int lane = 0; lane < lanes; ++lane) {
+      const D2hReqPins &p = dut_.d2h_req[lane];
+      D2hReq rec{lane, *p.opcode, *p.cqid, *p.addr, cycle};
+      scoreboard_.d2h_req(rec);
+      ++stats.d2h_req_ops[rec.opcode & 15];
+      INY_TRACE("%llu d2h_req%d %s cqid %u line 0x%llx\n", static_cast<unsigned long long>(cycle), lane,
+                req_name(rec.opcode), rec.cqid, static_cast<unsigned long long>(rec.line));
+      on_d2h_req(*p.opcode, *p.cqid, *p.addr, cycle);
+      req_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
+    }
+  }
+
+  // D2H Rsp
+  if (t.d2h_rsp_valid && d2h_rsp_credits_ < 1)
+    errors().fail(cycle, "host", "D2H Rsp valid with no credit");
+  // snoop latency ends at the first cycle the answer is valid
+  if (t.d2h_rsp_valid && !rsp_showing_) rsp_first_valid_ = cycle;
+  rsp_showing_ = t.d2h_rsp_valid && !t.d2h_rsp_ready;
+  rsp_stable_.sample(cycle, "D2H Rsp", t.d2h_rsp_valid, t.d2h_rsp_ready,
+                     {t.d2h_rsp_opcode, t.d2h_rsp_uqid});
+  if (t.d2h_rsp_valid && t.d2h_rsp_ready) {
+    last_progress_ = cycle;
+    --d2h_rsp_credits_;
+    D2hRsp rec{t.d2h_rsp_opcode, t.d2h_rsp_uqid, cycle};
+    scoreboard_.d2h_rsp(rec);
+    INY_TRACE("%llu d2h_rsp op %u uqid %u\n", static_cast<unsigned long long>(cycle), rec.opcode,
+              rec.uqid);
+    on_d2h_rsp(t.d2h_rsp_opcode, t.d2h_rsp_uqid, cycle);
+    rsp_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
+  }
+
+  // D2H Data
+  if (t.d2h_data_valid && d2h_data_credits_ < 1)
+    errors().fail(cycle, "host", "D2H Data valid with no credit");
+  {
+    std::vector<uint64_t> payload{t.d2h_data_uqid, t.d2h_data_byte_en, t.d2h_data_bogus,
+                                  t.d2h_data_poison};
+    for (int i = 0; i < 16; ++i) payload.push_back(t.d2h_data_data[i]);
+    data_stable_.sample(cycle, "D2H Data", t.d2h_data_valid, t.d2h_data_ready, payload);
+  }
+  if (t.d2h_data_valid && t.d2h_data_ready) {
+    last_progress_ = cycle;
+    --d2h_data_credits_;
+    D2hData rec;
+    rec.uqid = t.d2h_data_uqid;
+    copy_wide(t.d2h_data_data.data(), rec.data);
+    rec.byte_en = t.d2h_data_byte_en;
+    rec.bogus = t.d2h_data_bogus;
+    rec.poison = t.d2h_data_poison;
+    rec.cycle = cycle;
+    scoreboard_.d2h_data(rec);
+    INY_TRACE("%llu d2h_data uqid %u be 0x%016llx bogus %d poison %d data %02x%02x%02x%02x\n",
+              static_cast<unsigned long long>(cycle), rec.uqid,
+              static_cast<unsigned long long>(rec.byte_en), rec.bogus, rec.poison, rec.data[0],
+              rec.data[1], rec.data[2], rec.data[3]);
+    if (cycle >= window_start && cycle < window_end) ++window_d2h;
+    on_d2h_data(rec.uqid, rec.data, rec.byte_en, rec.bogus, rec.poison, cycle);
+    data_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
+  }
+
+  // credits handed back this cycle
+  d2h_req_credits_ += t.d2h_req_credit_return;
+  d2h_rsp_credits_ += t.d2h_rsp_credit_return;
+  d2h_data_credits_ += t.d2h_data_credit_return;
+}
+
+// DRIVE AFTER THE EDGE
+void HostModel::drive(uint64_t cycle, bool in_reset) {
+  Viny_dcoh &t = dut_.top();
+  auto due = [cycle](std::deque<uint64_t> &q, int most) {
+    int n = 0;
+    while (n < most && !q.empty() && q.front() <= cycle) {
+      q.pop_front();
+      ++n;
+    }
+    return n;
+  };
+  if (in_reset || !active_) {
+    t.h2d_req_valid = 0;
+    t.h2d_rsp0_valid = t.h2d_rsp1_valid = 0;
+    t.h2d_data_valid = 0;
+    t.d2h_req_ready = t.d2h_rsp_ready = t.d2h_data_ready = 0;
+    const bool giving = !in_reset && rising_;
+    t.d2h_req_credit_return = giving ? due(req_return_, 2) : 0;
+    t.d2h_rsp_credit_return = giving ? due(rsp_return_, 1) : 0;
+    t.d2h_data_credit_return = giving ? due(data_return_, 1) : 0;
+    return;
+  }
+
+  // answers
+  const size_t retry = blocked_.size();
+  for (size_t i = 0; i < retry; ++i) {
+    const Timed ev = blocked_.front();
+    blocked_.pop_front();
+    run_event(ev, cycle);
+  }
+  while (!timed_.empty() && timed_.top().at <= cycle) {
+    const Timed ev = timed_.top();
+    timed_.pop();
+    run_event(ev, cycle);
+  }
+  pick_snoop(cycle);
+  sweep_step();
+
+  // H2D Rsp, two lanes under one ready
+  if (!rsp_shown_ && !rsp_q_.empty() && h2d_rsp_credits_ > 0 &&
+      !rng_.chance(knobs.h2d_rsp_stall)) {
+    rsp_shown_ = 1;
+    if (rsp_q_.size() > 1 && h2d_rsp_credits_ > 1 && rng_.chance(knobs.rsp_two_lanes))
+      rsp_shown_ = 2;
+  }
+  for (int lane = 0; lane < 2; ++lane) {
+    H2dRspPins &p = dut_.h2d_rsp[lane];
+    *p.valid = lane < rsp_shown_;
+    if (lane < rsp_shown_) {
+      const RspMsg &msg = rsp_q_[lane];
+      *p.opcode = msg.opcode;
+      *p.cqid = msg.cqid;
+      *p.go_state = msg.go_state;
+      *p.uqid = msg.uqid;
+    }
+  }
+
+  // H2D Data
+  if (!data_shown_ && !data_q_.empty() && h2d_data_credits_ > 0 &&
+      !rng_.chance(knobs.h2d_data_stall))
+    data_shown_ = true;
+  t.h2d_data_valid = data_shown_;
+  if (data_shown_) {
+    const DataMsg &msg = data_q_.front();
+    t.h2d_data_cqid = msg.cqid;
+    copy_to_wide(msg.data, t.h2d_data_data.data());
+    t.h2d_data_poison = msg.poison;
+  }
+
+  // H2D Req, only once every earlier H2D Rsp is accepted
+  if (!req_q_.empty() && !req_q_.front().held && rsp_accepted_ < req_q_.front().barrier) {
+    req_q_.front().held = true;
+    ++stats.held_by_rule;
+  }
+  if (!req_shown_ && !req_q_.empty() && h2d_req_credits_ > 0 &&
+      rsp_accepted_ >= req_q_.front().barrier && !rng_.chance(knobs.h2d_req_stall))
+    req_shown_ = true;
+  t.h2d_req_valid = req_shown_;
+  if (req_shown_) {
+    const SnoopMsg &msg = req_q_.front();
+    t.h2d_req_opcode = msg.op;
+    t.h2d_req_uqid = msg.uqid;
+    t.h2d_req_addr = msg.line;
+  }
+
+  // D2H readies and credit returns
+  t.d2h_req_ready = rng_.chance(knobs.req_ready);
+  t.d2h_rsp_ready = rng_.chance(knobs.rsp_ready);
+  t.d2h_data_ready = rng_.chance(knobs.data_ready);
+  std::sort(req_return_.begin(), req_return_.end());
+  std::sort(rsp_return_.begin(), rsp_return_.end());
+  std::sort(data_return_.begin(), data_return_.end());
+  t.d2h_req_credit_return = due(req_return_, 2);
+  t.d2h_rsp_credit_return = due(rsp_return_, 1);
+  t.d2h_data_credit_return = due(data_return_, 1);
+}

@@ -1,0 +1,244 @@
+#ifndef INY_HOST_H
+#define INY_HOST_H
+
+#include <array>
+#include <deque>
+#include <queue>
+#include <unordered_map>
+#include <vector>
+
+#include "iny_common.h"
+#include "iny_dut.h"
+
+class Scoreboard;
+
+struct HostKnobs {
+  // answer latency, negative draws 200..900 ns
+  double lat_ns = -1.0;
+  double wr_lat_ns = -1.0;
+  int data_jitter = 8;            // cycles between GO and data, either order
+
+  // answers
+  double go_err = 0.0;            // GO-Err on reads
+  double wr_err = 0.0;            // GO_ERR_WritePull on writes that allow it
+  double poison = 0.0;            // H2D Data with poison
+  double go_i = 0.05;             // RdAny and RdShared answered GO-I
+  double go_s = 0.15;             // RdAny answered GO-S
+  double go_m = 0.25;             // RdAny and RdOwn answered GO-M, otherwise GO-E
+  double clean_drop = 0.5;        // CleanEvict answered GO_WritePull_Drop
+  double wrinv_split = 0.5;       // WrInv answered WritePull, then GO-I
+  double extcmp_first = 0.3;      // ExtCmp ahead of Fast_GO_WritePull
+
+  // snoops
+  double snoop_rate = 0.0;        // chance per cycle
+  double snp_inv = 0.4;
+  double snp_data = 0.35;         // rest SnpCur
+  double aim_fill = 0.0;          // share aimed at lines with a read outstanding
+  double aim_evict = 0.0;         // share aimed at evicts waiting for their pull, the rest
+                                  // at lines given out recently
+  uint64_t recent_window = 4096;
+  bool recent_any_request = false;  // recent lines include every D2H request line
+  double go_snoop = 0.0;          // a GO followed at once by a snoop of its line
+  double overtake = 0.0;          // an evict pull followed at once by a snoop of its line
+  int snoop_queue_max = 8;
+
+  // flow control
+  int req_depth = 32;             // D2H buffers, also the credits returned
+  int rsp_depth = 16;
+  int data_depth = 16;
+  int credit_delay_max = 0;       // extra cycles before a freed entry returns its credit
+  double req_ready = 1.0;         // chance D2H ready is high in a cycle
+  double rsp_ready = 1.0;
+  double data_ready = 1.0;
+  double h2d_req_stall = 0.0;     // chance a sender holds back a message in a cycle
+  double h2d_rsp_stall = 0.0;
+  double h2d_data_stall = 0.0;
+  double rsp_two_lanes = 0.8;
+};
+
+struct HostStats {
+  uint64_t reads = 0, writes = 0, snoops = 0, pulls = 0, pull_data = 0, bogus = 0;
+  uint64_t go_err = 0, wr_err = 0, poison = 0;
+  uint64_t go_snoop[5] = {0, 0, 0, 0, 0};   // GO then a snoop of its line, per GO state
+  uint64_t d2h_req_ops[16] = {};
+  uint64_t h2d_rsp_ops[8] = {};
+  uint64_t go_states[8] = {};
+  uint64_t snoop_answers[3][8] = {};        // per snoop opcode and D2H Rsp opcode
+  uint64_t overtakes = 0;
+  uint64_t held_by_rule = 0;                // snoops that waited for an earlier H2D Rsp
+  std::vector<uint32_t> snoop_lat_clear;    // no fill pending at accept
+  std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
+};
+
+class HostModel {
+ public:
+  HostModel(Dut &dut, Scoreboard &scoreboard, uint64_t seed);
+
+  void observe(uint64_t cycle, bool in_reset);
+  void drive(uint64_t cycle, bool in_reset);
+
+  void link_lost(uint64_t cycle);       // block reset or link down: nothing outstanding survives
+  void link_rising(uint64_t cycle);
+  bool link_active() const { return active_; }
+  bool idle() const;
+  uint64_t last_progress() const { return last_progress_; }
+
+  // memory image, a deterministic function of seed and line until written
+  void line(uint64_t line, uint8_t *out) const;
+  void initial_line(uint64_t line, uint8_t *out) const;
+
+  void give_credits(uint64_t cycle);
+  void snoop_all_held();                // SnpInv every line the snoop filter holds
+  bool snoop(uint64_t line, uint32_t opcode, bool behind_pull = false);
+  void check_drained(uint64_t cycle);
+  void print_state(FILE *out) const;
+
+  HostKnobs knobs;
+  HostStats stats;
+  bool snoops_enabled = true;
+  uint64_t window_start = 0, window_end = ~0ull;  // bandwidth window
+  uint64_t window_h2d = 0, window_d2h = 0;
+
+ private:
+  enum Sf : uint8_t { SF_I, SF_S, SF_E };
+  enum Event : uint8_t { EV_READ, EV_WRITE, EV_GO, EV_DATA, EV_EXTCMP, EV_GO_I, EV_PULL };
+
+  struct Request {
+    bool busy = false;
+    uint32_t op = 0;
+    uint64_t line = 0;
+    uint64_t gen = 0;
+    int remaining = -1;           // H2D messages not yet accepted, -1 before the answer is chosen
+    bool read = false;
+    bool go_done = false, data_done = false;
+    bool answered = false;
+    uint32_t go_state = 0;
+    uint8_t data[kLineBytes];
+    bool poison = false;
+    bool pull_error = false;      // weak write: GO_ERR_WritePull after its ExtCmp
+    bool taken = false;           // evict: a snoop took the line first
+  };
+  struct Pull {
+    uint32_t cqid;
+    uint32_t op;
+    uint64_t line;
+    bool discard;                 // GO_ERR_WritePull, or a CleanEvict whose line a snoop took
+    bool follow_go_i;
+    uint64_t gen;
+  };
+  struct Snoop {
+    uint32_t op;
+    uint64_t line;
+    uint64_t accept = 0;
+    bool accepted = false;
+    bool clear = false;           // no fill pending at accept
+    bool measured = false;        // traffic snoop, not the end-of-test sweep
+    bool rsp = false;
+    bool fwd = false;
+    bool data = false;
+    uint8_t early[kLineBytes];
+    uint64_t early_be = 0;
+  };
+  struct LineInfo {
+    Sf sf = SF_I;
+    bool snooped_away = false;
+    int cqid = -1;
+    uint32_t snoop = 0;
+    uint32_t pull = 0;
+    uint64_t go_at = 0;           // last GO accepted for a read of the line
+  };
+  struct Timed {
+    uint64_t at;
+    uint32_t cqid;
+    uint64_t gen;
+    Event event;
+    bool operator>(const Timed &o) const { return at > o.at; }
+  };
+  struct RspMsg {
+    uint32_t opcode, cqid, go_state, uqid;
+    uint64_t gen;
+  };
+  struct DataMsg {
+    uint32_t cqid;
+    uint8_t data[kLineBytes];
+    bool poison;
+    uint64_t gen;
+  };
+  struct SnoopMsg {
+    uint32_t uqid, op;
+    uint64_t line;
+    uint64_t barrier;             // H2D Rsp sequence that must be accepted first
+    bool held = false;
+  };
+
+  uint64_t latency(bool write);
+  uint32_t new_uqid();
+  LineInfo &info(uint64_t line) { return lines_[line]; }
+  bool line_fill_pending(uint64_t line) const;
+  void schedule(uint64_t at, uint32_t cqid, Event event);
+  void run_event(const Timed &t, uint64_t cycle);
+  bool answer_read(uint32_t cqid, uint64_t cycle);
+  bool answer_write(uint32_t cqid, uint64_t cycle);
+  void queue_rsp(uint32_t opcode, uint32_t cqid, uint32_t go_state, uint32_t uqid);
+  void queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i);
+  void message_done(uint32_t cqid, uint64_t gen, uint64_t cycle);
+  void release(uint32_t cqid);
+  void pick_snoop(uint64_t cycle);
+  void sweep_step();
+  void note_recent(uint64_t line, uint64_t cycle);
+
+  void on_d2h_req(uint32_t opcode, uint32_t cqid, uint64_t line, uint64_t cycle);
+  void on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle);
+  void on_d2h_data(uint32_t uqid, const uint8_t *data, uint64_t be, bool bogus, bool poison,
+                   uint64_t cycle);
+  void on_h2d_rsp(const RspMsg &msg, uint64_t cycle);
+  void finish_snoop(uint32_t uqid);
+  void apply(uint64_t line, const uint8_t *data, uint64_t be);
+
+  Dut &dut_;
+  Scoreboard &scoreboard_;
+  Rng rng_;
+  uint64_t seed_;
+
+  bool active_ = false;           // link active, credits exchanged
+  bool rising_ = false;           // link rose, waiting for the block's credits
+  bool credits_given_ = false;   // D2H depth handed to the block since the link rose
+  uint64_t lost_at_ = 0;
+  bool rsp_showing_ = false;      // a D2H Rsp was valid and not taken last cycle
+  uint64_t rsp_first_valid_ = 0;
+  int rsp_low_ = 0, data_low_ = 0;
+  bool over_req_ = false, over_rsp_ = false, over_data_ = false;
+  bool early_ready_seen_ = false, early_credit_seen_ = false;
+  std::deque<uint64_t> rsp_owed_, data_owed_;  // H2D transfers whose credit is still due
+  uint64_t last_progress_ = 0;
+  uint64_t gen_ = 1;
+
+  std::unordered_map<uint64_t, std::array<uint8_t, kLineBytes>> memory_;
+  std::unordered_map<uint64_t, LineInfo> lines_;
+  std::vector<Request> requests_;
+  std::unordered_map<uint32_t, Pull> pulls_;
+  std::unordered_map<uint32_t, Snoop> snoops_;
+  uint32_t next_uqid_ = 1;
+  std::priority_queue<Timed, std::vector<Timed>, std::greater<Timed>> timed_;
+  std::deque<Timed> blocked_;
+  std::deque<uint64_t> sweep_;    // lines still to snoop at the end
+  std::vector<std::pair<uint64_t, uint64_t>> recent_;  // line, cycle
+  size_t recent_next_ = 0;
+
+  // H2D senders
+  std::deque<RspMsg> rsp_q_;
+  std::deque<DataMsg> data_q_;
+  std::deque<SnoopMsg> req_q_;
+  uint64_t rsp_queued_ = 0, rsp_accepted_ = 0;
+  int rsp_shown_ = 0;
+  bool data_shown_ = false, req_shown_ = false;
+  int h2d_req_credits_ = 0, h2d_rsp_credits_ = 0, h2d_data_credits_ = 0;
+
+  // D2H receivers: credits the block holds, and credits owed back to it
+  int d2h_req_credits_ = 0, d2h_rsp_credits_ = 0, d2h_data_credits_ = 0;
+  std::deque<uint64_t> req_return_, rsp_return_, data_return_;  // due cycles
+
+  StableCheck req_stable_[2], rsp_stable_, data_stable_;
+};
+
+#endif

@@ -1,0 +1,661 @@
+#include "iny_scenario.h"
+
+#include <algorithm>
+#include <cmath>
+#include <deque>
+#include <memory>
+
+#include "iny_traffic.h"
+
+namespace {
+
+// ADDRESS PLAN
+// Line bits 20 and up stay out of the bank hash, so lines 1 << 20 apart share a bank and a set.
+constexpr uint64_t kSetStride = 1ull << 20;
+
+uint64_t region(int port, int index) { return (static_cast<uint64_t>(index) * 8 + port + 1) << 24; }
+
+struct Context {
+  const SimOptions &options;
+  Rng rng;
+  uint64_t cycles;
+  int ports;
+  double snoop_rate;
+  bool drain_snoops = false;
+  double bw_target = 0.0;        // share of line rate, zero when the scenario has none
+  bool bw_both = false;          // mixed measures D2H too
+};
+
+struct Scenario {
+  const char *name;
+  const char *what;
+  uint64_t cycles;
+  double snoop_rate;
+  std::function<void(Context &, CsrSettings &)> configure;
+  std::function<void(Context &, Bench &)> setup;
+  std::function<bool(Context &, Bench &)> body;
+};
+
+void host_latency(Context &ctx, Bench &b) {
+  b.host.knobs.lat_ns = ctx.options.host_lat_ns;
+  b.host.knobs.wr_lat_ns = ctx.options.host_wr_lat_ns;
+}
+
+// Ready stalls on every channel, and with credits set, small D2H buffers that return credits late.
+void host_throttle(Context &ctx, Bench &b, double level, bool credits = true) {
+  HostKnobs &k = b.host.knobs;
+  if (credits) {
+    k.req_depth = level > 0.5 ? static_cast<int>(ctx.rng.range(1, 4)) : 12;
+    k.rsp_depth = level > 0.5 ? 2 : 8;
+    k.data_depth = level > 0.5 ? 2 : 8;
+    k.credit_delay_max = static_cast<int>(40 * level);
+  }
+  k.req_ready = k.rsp_ready = k.data_ready = 1.0 - 0.4 * level;
+  k.h2d_req_stall = k.h2d_rsp_stall = k.h2d_data_stall = 0.3 * level;
+}
+
+void engine_backpressure(Bench &b, double level) {
+  for (auto &engine : b.engines) {
+    engine->knobs.r_ready = 1.0 - 0.5 * level;
+    engine->knobs.b_ready = 1.0 - 0.5 * level;
+    engine->knobs.ar_gap = engine->knobs.aw_gap = engine->knobs.w_gap = 0.2 * level;
+  }
+}
+
+void attach(Context &ctx, Bench &b, const TrafficKnobs &knobs,
+            const std::function<LinePicker(int port)> &picker) {
+  for (int p = 0; p < ctx.ports; ++p) {
+    // the last port runs on a single ID
+    TrafficKnobs port_knobs = knobs;
+    if (p == kPorts - 1) port_knobs.ids = 1;
+    auto traffic = std::make_shared<RandomTraffic>(port_knobs, picker(p));
+    b.engines[p]->refill = [traffic](AxiEngine &engine, uint64_t cycle) { (*traffic)(engine, cycle); };
+  }
+}
+
+LinePicker pool_picker(std::vector<uint64_t> lines) {
+  auto pool = std::make_shared<std::vector<uint64_t>>(std::move(lines));
+  return [pool](Rng &rng, bool) { return (*pool)[rng.below(pool->size())]; };
+}
+
+// Hot lines that stay cached mixed with fresh lines that miss.
+LinePicker hot_fresh_picker(uint64_t hot_base, uint64_t hot_lines, uint64_t fresh_base,
+                            double fresh) {
+  auto next = std::make_shared<uint64_t>(fresh_base);
+  return [=](Rng &rng, bool) {
+    if (rng.chance(fresh)) return (*next)++;
+    return hot_base + rng.below(hot_lines);
+  };
+}
+
+// STANDARD BODY
+bool run_traffic(Context &ctx, Bench &b) {
+  const uint64_t start = b.cycle();
+  b.host.window_start = start + std::max<uint64_t>(2000, ctx.cycles / 3);
+  b.host.window_end = start + ctx.cycles;
+  b.run(ctx.cycles);
+  return !b.fatal();
+}
+
+// SCENARIOS
+void setup_stream(Context &ctx, Bench &b) {
+  if (ctx.options.host_lat_ns < 0) b.host.knobs.lat_ns = 600.0;
+  b.host.knobs.req_depth = 64;
+  b.host.knobs.rsp_depth = 32;
+  b.host.knobs.data_depth = 32;
+  b.host.knobs.go_i = 0.0;
+  b.host.knobs.go_s = 0.0;
+  for (int p = 0; p < ctx.ports; ++p) {
+    AxiEngine &engine = *b.engines[p];
+    engine.knobs.max_reads = 16;
+    auto next = std::make_shared<uint64_t>(region(p, 0));
+    auto id = std::make_shared<int>(0);
+    engine.refill = [next, id](AxiEngine &e, uint64_t) {
+      if (e.queued() >= 4) return;
+      e.push(line_burst(e.rng(), false, *next, 16, static_cast<uint8_t>(*id), 0));
+      *next += 16;
+      *id = (*id + 1) % kAxiIds;
+    };
+  }
+  ctx.bw_target = 0.92;
+}
+
+void setup_rd_hit_miss(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.1;
+  k.cls[0] = 1.0;
+  k.cls[1] = k.cls[2] = k.cls[3] = 0.0;
+  engine_backpressure(b, 0.5);
+  host_throttle(ctx, b, 0.2);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 512, region(p, 1), 0.5); });
+}
+
+void setup_rw_one_line(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.max_beats = 2;
+  k.lock = 0.05;
+  engine_backpressure(b, 0.6);
+  host_throttle(ctx, b, 0.8);
+  b.host.knobs.go_err = 0.02;
+  b.host.knobs.wr_err = 0.02;
+  const uint64_t line = region(0, 5);
+  attach(ctx, b, k, [line](int) { return pool_picker({line, line, line, line + 1}); });
+}
+
+void setup_rw_one_set(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.max_beats = 4;
+  engine_backpressure(b, 0.5);
+  host_throttle(ctx, b, 0.5);
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 24; ++i) lines.push_back(region(0, 6) + i * kSetStride);
+  attach(ctx, b, k, [lines](int) { return pool_picker(lines); });
+}
+
+void configure_rw_many_sets(Context &ctx, CsrSettings &csr) {
+  csr.alloc_en = !ctx.rng.chance(0.25);
+  csr.rd_shared = ctx.rng.chance(0.3);
+  csr.clean_policy = static_cast<int>(ctx.rng.below(4));
+  csr.weak_write_cap = static_cast<int>(ctx.rng.range(1, 64));
+  csr.snoop_data_bound = static_cast<uint32_t>(ctx.rng.below(8));
+}
+
+void setup_rw_many_sets(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.max_beats = 16;
+  engine_backpressure(b, 0.4);
+  host_throttle(ctx, b, 0.4);
+  b.host.knobs.go_err = 0.01;
+  b.host.knobs.wr_err = 0.01;
+  attach(ctx, b, k, [](int p) {
+    auto fresh = std::make_shared<uint64_t>(region(p, 1));
+    return LinePicker([p, fresh](Rng &rng, bool) -> uint64_t {
+      const double u = rng.unit();
+      if (u < 0.5) return region(0, 2) + rng.below(4096);      // shared by the ports
+      if (u < 0.8) return region(p, 3) + rng.below(32768);     // larger than the cache
+      return (*fresh)++;
+    });
+  });
+}
+
+void setup_own_write(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.5;
+  k.cls[0] = 1.0;
+  k.cls[1] = k.cls[2] = k.cls[3] = 0.0;
+  k.partial = 0.5;
+  b.host.knobs.go_s = 0.5;  // S copies to upgrade
+  engine_backpressure(b, 0.3);
+  host_throttle(ctx, b, 0.3);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 1024, region(p, 1), 0.3); });
+}
+
+void setup_strong_write(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.6;
+  k.cls[0] = 0.1;
+  k.cls[1] = 0.0;
+  k.cls[2] = 0.9;
+  k.cls[3] = 0.0;
+  k.partial = 0.5;
+  b.host.knobs.wrinv_split = 0.5;
+  engine_backpressure(b, 0.3);
+  host_throttle(ctx, b, 0.3);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 512, region(p, 1), 0.3); });
+}
+
+void setup_go_i_err(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.3;
+  k.cls[0] = 0.7;
+  k.cls[1] = 0.1;
+  k.cls[2] = 0.2;
+  k.cls[3] = 0.0;
+  b.host.knobs.go_i = 0.3;
+  b.host.knobs.go_err = 0.2;
+  b.host.knobs.wr_err = 0.1;
+  b.host.knobs.poison = 0.05;
+  engine_backpressure(b, 0.2);
+  host_throttle(ctx, b, 0.2);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 256, region(p, 1), 0.5); });
+}
+
+void setup_snoop_cached(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.3;
+  k.cls[0] = 0.8;
+  k.cls[1] = 0.1;
+  k.cls[2] = 0.1;
+  k.cls[3] = 0.0;
+  engine_backpressure(b, 0.2);
+  host_throttle(ctx, b, 0.2, false);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 2048, region(p, 1), 0.2); });
+  ctx.drain_snoops = true;
+}
+
+void setup_snoop_fill(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.2;
+  k.cls[0] = 1.0;
+  k.cls[1] = k.cls[2] = k.cls[3] = 0.0;
+  b.host.knobs.aim_fill = 0.8;
+  b.host.knobs.data_jitter = 60;
+  engine_backpressure(b, 0.2);
+  host_throttle(ctx, b, 0.2, false);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 512, region(p, 1), 0.7); });
+}
+
+void setup_go_snoop_r3(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.25;
+  k.cls[0] = 1.0;
+  k.cls[1] = k.cls[2] = k.cls[3] = 0.0;
+  HostKnobs &h = b.host.knobs;
+  h.go_snoop = 1.0;
+  h.go_i = 0.2;
+  h.go_s = 0.2;
+  h.go_m = 0.5;
+  h.go_err = 0.15;
+  h.data_jitter = 40;
+  h.rsp_two_lanes = 1.0;
+  h.h2d_rsp_stall = 0.35;
+  h.h2d_req_stall = 0.0;
+  h.snoop_queue_max = 64;
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 256, region(p, 1), 0.7); });
+}
+
+void setup_hit_burst(Context &, Bench &b) {
+  b.host.knobs.go_i = 0.0;
+  b.host.knobs.go_s = 0.0;
+}
+
+bool body_hit_burst(Context &ctx, Bench &b) {
+  AxiEngine &engine = *b.engines[0];
+  const uint64_t base = region(0, 0);
+  for (int page = 0; page < 4; ++page)
+    engine.push(line_burst(engine.rng(), false, base + page * 64, 64, static_cast<uint8_t>(page), 0));
+  if (!b.run_until([&] { return engine.idle(); }, 100000, "the warm-up reads")) return false;
+
+  const uint64_t r_before = engine.stats.r;
+  const int bursts = static_cast<int>(std::max<uint64_t>(8, ctx.cycles / 256));
+  for (int n = 0; n < bursts; ++n)
+    engine.push(line_burst(engine.rng(), false, base + (n % 4) * 64, 64, static_cast<uint8_t>(n % kAxiIds), 0));
+  engine.knobs.max_reads = 64;
+  uint64_t first = 0, last = 0, seen = r_before;
+  if (!b.run_until(
+          [&] {
+            if (engine.stats.r != seen) {
+              if (!first) first = b.cycle();
+              last = b.cycle();
+              seen = engine.stats.r;
+            }
+            return engine.idle();
+          },
+          40000ull + bursts * 200ull, "the hit bursts"))
+    return false;
+  const uint64_t beats = engine.stats.r - r_before;
+  const double rate = last > first ? static_cast<double>(beats) / (last - first + 1) : 0.0;
+  printf("hit burst: %llu lines on port 0 in %llu cycles, %.3f lines per cycle (%.2f GB/s)\n",
+         static_cast<unsigned long long>(beats), static_cast<unsigned long long>(last - first + 1),
+         rate, rate * kLineRateGBs);
+  bool ok = true;
+  const uint32_t hits = b.read_csr(0x0C4, &ok);
+  const uint32_t lookups = b.read_csr(0x0C0, &ok);
+  printf("hit burst: PERF_HITS %u of PERF_LOOKUPS %u\n", hits, lookups);
+  return ok && !b.fatal();
+}
+
+void setup_mixed(Context &ctx, Bench &b) {
+  HostKnobs &h = b.host.knobs;
+  h.recent_any_request = true;
+  h.recent_window = 4096;
+  h.req_depth = 64;
+  h.rsp_depth = 32;
+  h.data_depth = 32;
+  h.go_i = 0.0;
+  h.go_s = 0.1;
+  h.go_err = ctx.options.measure_bw ? 0.0 : 0.002;
+  for (int p = 0; p < ctx.ports; ++p) {
+    AxiEngine &engine = *b.engines[p];
+    engine.knobs.max_reads = 64;  // the reorder buffer holds 128 lines
+    engine.knobs.max_writes = 32;
+    struct State {
+      uint64_t fresh, weak;
+      std::deque<uint64_t> recent;
+      std::deque<uint64_t> to_dirty;
+    };
+    auto s = std::make_shared<State>();
+    s->fresh = region(p, 0);
+    s->weak = region(p, 1);
+    engine.refill = [s](AxiEngine &e, uint64_t) {
+      Rng &rng = e.rng();
+      const double u = rng.unit();
+      const uint8_t id = static_cast<uint8_t>(rng.below(kAxiIds));
+      if ((u < 0.55 ? e.reads_queued() : e.writes_queued()) >= 4) return;
+      if (u < 0.55) {
+        // reads, 60% to fresh lines
+        uint64_t line;
+        if (s->recent.size() < 64 || rng.chance(0.6)) {
+          line = s->fresh;
+          s->fresh += 2;
+          s->recent.push_back(line);
+          if (s->recent.size() > 2048) s->recent.pop_front();
+          if (rng.chance(0.4)) s->to_dirty.push_back(line);
+        } else {
+          line = s->recent[rng.below(s->recent.size())];
+        }
+        e.push(line_burst(rng, false, line, 2, id, 0));
+      } else if (u < 0.75 && !s->to_dirty.empty()) {
+        const uint64_t line = s->to_dirty.front();
+        s->to_dirty.pop_front();
+        e.push(line_burst(rng, true, line, 2, id, 0));
+      } else {
+        e.push(line_burst(rng, true, s->weak, 2, id, 1));
+        s->weak += 2;
+      }
+    };
+  }
+  ctx.bw_target = 0.80;
+  ctx.bw_both = true;
+}
+
+void configure_race(Context &ctx, CsrSettings &csr) { csr.clean_policy = static_cast<int>(ctx.rng.below(3)); }
+
+void setup_evict_snoop_race(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.write = 0.6;
+  k.cls[0] = 0.9;
+  k.cls[1] = 0.05;
+  k.cls[2] = 0.05;
+  k.cls[3] = 0.0;
+  k.max_beats = 4;
+  HostKnobs &h = b.host.knobs;
+  h.aim_evict = 0.6;
+  h.overtake = 0.3;
+  h.req_depth = 4;
+  h.credit_delay_max = 64;  // evicts wait for D2H Req credits while snoops arrive
+  h.clean_drop = 0.5;
+  engine_backpressure(b, 0.2);
+  std::vector<uint64_t> lines;
+  for (int set = 0; set < 4; ++set)
+    for (int i = 0; i < 20; ++i) lines.push_back(region(0, 7) + set + i * kSetStride);
+  attach(ctx, b, k, [lines](int) { return pool_picker(lines); });
+}
+
+void configure_wo_fence(Context &, CsrSettings &csr) {
+  for (int p = 0; p < kPorts; ++p) csr.ordered_mask[p] = 0x8000;
+}
+
+void setup_wo_fence(Context &ctx, Bench &b) {
+  b.host.knobs.extcmp_first = 0.2;
+  for (int p = 0; p < ctx.ports; ++p) {
+    struct State {
+      uint64_t packet, descriptor;
+      int left = 0;
+    };
+    auto s = std::make_shared<State>();
+    s->packet = region(p, 0);
+    s->descriptor = region(p, 1);
+    b.engines[p]->refill = [s](AxiEngine &e, uint64_t) {
+      if (e.queued() >= 2) return;
+      Rng &rng = e.rng();
+      if (s->left == 0) {
+        // descriptor on the ordered ID, then a new packet
+        AxiBurst d = line_burst(rng, true, s->descriptor + rng.below(4), 1, 15, rng.chance(0.7) ? 0 : 2);
+        if (rng.chance(0.5)) fill_write_data(rng, d, 1.0);
+        e.push(d);
+        s->left = static_cast<int>(rng.range(2, 8));
+        return;
+      }
+      const int lines = static_cast<int>(rng.range(1, 4));
+      AxiBurst w = line_burst(rng, true, s->packet, lines, static_cast<uint8_t>(rng.below(4)), 1);
+      if (rng.chance(0.2)) fill_write_data(rng, w, 1.0);
+      e.push(w);
+      s->packet += lines;
+      --s->left;
+    };
+  }
+}
+
+void setup_reset_traffic(Context &ctx, Bench &b) {
+  TrafficKnobs k;
+  k.max_beats = 8;
+  engine_backpressure(b, 0.2);
+  host_throttle(ctx, b, 0.2);
+  attach(ctx, b, k, [](int p) { return hot_fresh_picker(region(p, 0), 512, region(p, 1), 0.4); });
+}
+
+bool body_reset_traffic(Context &ctx, Bench &b) {
+  const uint64_t part = ctx.cycles / 3;
+  b.run(part);
+
+  // block reset alone, link_up held high
+  b.set_reset(true);
+  for (auto &engine : b.engines) engine->stats.first_ar_cycle = engine->stats.first_aw_cycle = 0;
+  b.run(ctx.rng.range(2, 20));
+  b.set_reset(false);
+  const uint64_t released = b.cycle();
+  if (!b.program(b.csr) || !b.wait_recovery_done()) return false;
+  for (int p = 0; p < ctx.ports; ++p) {
+    const EngineStats &s = b.engines[p]->stats;
+    const uint64_t first = std::min(s.first_ar_cycle ? s.first_ar_cycle : ~0ull,
+                                     s.first_aw_cycle ? s.first_aw_cycle : ~0ull);
+    if (first != ~0ull && first <= b.last_recovery_seen)
+      errors().fail(first, "axi", "port %d accepted a request while STATUS.RECOVERY was set", p);
+    printf("reset: port %d first request accepted %llu cycles after rst_n rose\n", p,
+           first == ~0ull ? 0ull : static_cast<unsigned long long>(first - released));
+  }
+  if (!b.retrain_link(static_cast<int>(ctx.rng.range(1, 40)))) return false;
+  b.run(part);
+
+  // link down in mid-traffic, up again at a random point of the recovery
+  b.set_link(false);
+  b.poll_status(ctx.rng.range(1, 600));
+  b.set_link(true);
+  if (!b.run_until([&] { return b.host.link_active(); }, 20000, "the block's H2D credits"))
+    return false;
+  b.run(part);
+  return !b.fatal();
+}
+
+const std::vector<Scenario> &scenarios() {
+  static const std::vector<Scenario> table = {
+      {"stream_rd", "sequential full-line reads over a footprint larger than the cache", 60000, 0.0,
+       nullptr, setup_stream, nullptr},
+      {"rd_hit_miss", "reads of hot and fresh lines, all burst types", 20000, 0.0, nullptr,
+       setup_rd_hit_miss, nullptr},
+      {"rw_one_line", "every port on one line, every burst and write class", 20000, 0.02, nullptr,
+       setup_rw_one_line, nullptr},
+      {"rw_one_set", "24 lines of one set, evictions under backpressure", 20000, 0.02, nullptr,
+       setup_rw_one_set, nullptr},
+      {"rw_many_sets", "random mix over many sets with throttled credits", 30000, 0.02,
+       configure_rw_many_sets,
+       setup_rw_many_sets, nullptr},
+      {"own_write", "ownership writes that hit, miss and upgrade from S", 20000, 0.0, nullptr,
+       setup_own_write, nullptr},
+      {"strong_write", "strong uncached writes, full and partial", 20000, 0.0, nullptr,
+       setup_strong_write, nullptr},
+      {"go_i_err", "GO-I and GO-Err on reads, GO_ERR_WritePull on writes", 20000, 0.0, nullptr,
+       setup_go_i_err, nullptr},
+      {"snoop_cached", "snoops of lines given out recently", 20000, 0.1, nullptr,
+       setup_snoop_cached, nullptr},
+      {"snoop_fill", "snoops of lines with a fill pending", 20000, 0.1, nullptr, setup_snoop_fill,
+       nullptr},
+      {"go_snoop_r3", "GO then a snoop of its line at once, H2D Rsp stalled", 20000, 0.0, nullptr,
+       setup_go_snoop_r3, nullptr},
+      {"reset_traffic", "block reset and link down in mid-traffic", 24000, 0.02, nullptr,
+       setup_reset_traffic, body_reset_traffic},
+      {"hit_burst", "4 KiB read bursts that hit, into one port", 8192, 0.0, nullptr,
+       setup_hit_burst, body_hit_burst},
+      {"mixed", "read misses, dirty evictions, weak writes and snoops", 60000, 0.1, nullptr,
+       setup_mixed, nullptr},
+      {"evict_snoop_race", "snoops meeting evicts of the same line", 30000, 0.1, configure_race,
+       setup_evict_snoop_race, nullptr},
+      {"wo_fence", "weak writes, then a descriptor on an ordered ID", 20000, 0.0,
+       configure_wo_fence, setup_wo_fence, nullptr},
+  };
+  return table;
+}
+
+// REPORT
+void report_bandwidth(const Context &ctx, const Bench &b) {
+  const uint64_t window = std::min(b.host.window_end, b.cycle()) - b.host.window_start;
+  if (window == 0 || b.host.window_start >= b.cycle()) {
+    printf("bandwidth: no measurement window\n");
+    return;
+  }
+  auto line = [&](const char *dir, uint64_t count) {
+    const double per_cycle = static_cast<double>(count) / window;
+    const double gbs = per_cycle * kLineBytes / kCycleNs;
+    printf("bandwidth %s data: %.2f GB/s over cycles %llu..%llu, %.1f%% of %.1f GB/s, target %.0f%%: %s\n",
+           dir, gbs, static_cast<unsigned long long>(b.host.window_start),
+           static_cast<unsigned long long>(b.host.window_start + window), per_cycle * 100.0,
+           kLineRateGBs, ctx.bw_target * 100.0, per_cycle >= ctx.bw_target ? "PASS" : "MISS");
+  };
+  line("H2D", b.host.window_h2d);
+  if (ctx.bw_both) line("D2H", b.host.window_d2h);
+}
+
+void report_coverage(const Bench &b) {
+  const HostStats &s = b.host.stats;
+  static const char *req[] = {"RdShared", "RdAny", "RdOwn", "RdOwnNoData", "DirtyEvict", "CleanEvict",
+                              "CleanEvictNoData", "WrInv", "ItoMWr", "WOWrInv", "WOWrInvF", "CLFlush",
+                              "CacheFlushed"};
+  static const char *rsp[] = {"GO", "WritePull", "GO_WritePull", "GO_WritePull_Drop", "GO_ERR_WritePull",
+                              "Fast_GO_WritePull", "ExtCmp"};
+  static const char *go[] = {"I", "S", "E", "M", "Err"};
+  static const char *snp[] = {"SnpData", "SnpInv", "SnpCur"};
+  static const char *ans[] = {"RspIHitI", "RspVHitV", "RspIHitSE", "RspSHitSE", "RspSFwdM", "RspIFwdM"};
+  printf("coverage D2H Req:");
+  for (int i = 0; i < 13; ++i) printf(" %s %llu", req[i], static_cast<unsigned long long>(s.d2h_req_ops[i]));
+  printf("\ncoverage H2D Rsp:");
+  for (int i = 0; i < 7; ++i) printf(" %s %llu", rsp[i], static_cast<unsigned long long>(s.h2d_rsp_ops[i]));
+  printf(", GO states");
+  for (int i = 0; i < 5; ++i) printf(" %s %llu", go[i], static_cast<unsigned long long>(s.go_states[i]));
+  printf("\ncoverage snoops:");
+  for (int o = 0; o < 3; ++o)
+    for (int a = 0; a < 6; ++a)
+      if (s.snoop_answers[o][a])
+        printf(" %s/%s %llu", snp[o], ans[a], static_cast<unsigned long long>(s.snoop_answers[o][a]));
+  printf(", Bogus data %llu, snoops sent right behind an evict pull %llu\n", static_cast<unsigned long long>(s.bogus),
+         static_cast<unsigned long long>(s.overtakes));
+}
+
+void report_snoops(const Bench &b) {
+  const HostStats &s = b.host.stats;
+  if (b.host.knobs.go_snoop > 0)
+    printf("GO then snoop: GO-I %llu, GO-S %llu, GO-E %llu, GO-M %llu, GO-Err %llu; snoops held behind an "
+           "earlier H2D Rsp %llu\n",
+           static_cast<unsigned long long>(s.go_snoop[0]), static_cast<unsigned long long>(s.go_snoop[1]),
+           static_cast<unsigned long long>(s.go_snoop[2]), static_cast<unsigned long long>(s.go_snoop[3]),
+           static_cast<unsigned long long>(s.go_snoop[4]), static_cast<unsigned long long>(s.held_by_rule));
+  const HostKnobs &k = b.host.knobs;
+  // D2H Rsp credits held back by the host stretch the latency, so such runs are not judged.
+  const bool judged = k.credit_delay_max == 0 && k.rsp_depth >= 8;
+  auto verdict = [judged](bool pass) { return !judged ? "not judged, D2H credits throttled" : (pass ? "PASS" : "MISS"); };
+  if (s.snoop_lat_all.empty()) return;
+  std::vector<uint32_t> all = s.snoop_lat_all;
+  std::sort(all.begin(), all.end());
+  const size_t rank = static_cast<size_t>(std::ceil(0.999 * all.size()));
+  const uint32_t p999 = all[std::max<size_t>(rank, 1) - 1];
+  uint32_t clear_max = 0;
+  for (uint32_t v : s.snoop_lat_clear) clear_max = std::max(clear_max, v);
+  printf("snoop latency: %zu snoops, %zu with no fill pending, max of those %u cycles (limit 16: %s), "
+         "99.9th percentile %u cycles (limit 64: %s)\n",
+         all.size(), s.snoop_lat_clear.size(), clear_max, verdict(clear_max <= 16), p999,
+         verdict(p999 <= 64));
+}
+
+}  // namespace
+
+void list_scenarios(FILE *out) {
+  fprintf(out, "scenarios:\n");
+  for (const Scenario &s : scenarios()) fprintf(out, "  %-18s %s\n", s.name, s.what);
+}
+
+int run_scenario(const SimOptions &options, int argc, char **argv) {
+  const Scenario *scenario = nullptr;
+  for (const Scenario &s : scenarios())
+    if (options.scenario == s.name) scenario = &s;
+  if (!scenario) {
+    fprintf(stderr, "iny_sim: unknown scenario %s\n", options.scenario.c_str());
+    list_scenarios(stderr);
+    return 2;
+  }
+
+  Context ctx{options, Rng(mix64(options.seed ^ 0xc0ffee)), options.cycles ? options.cycles : scenario->cycles,
+              options.ports ? options.ports : kPorts,
+              options.snoop_rate >= 0 ? options.snoop_rate : scenario->snoop_rate, false, 0.0, false};
+  CsrSettings csr;
+  if (scenario->configure) scenario->configure(ctx, csr);
+
+  Bench b(options, csr, argc, argv);
+  host_latency(ctx, b);
+  b.host.knobs.snoop_rate = ctx.snoop_rate;
+  scenario->setup(ctx, b);
+
+  auto phase = [&](const char *name) {
+    if (options.verbose) printf("phase %s at cycle %llu\n", name, static_cast<unsigned long long>(b.cycle()));
+  };
+  const HostKnobs &hk = b.host.knobs;
+  printf("host: D2H buffers Req %d Rsp %d Data %d, credit delay up to %d cycles, snoop rate %.3f, latency %s\n",
+         hk.req_depth, hk.rsp_depth, hk.data_depth, hk.credit_delay_max, hk.snoop_rate,
+         hk.lat_ns >= 0 ? "fixed" : "200 to 900 ns");
+  bool ok = b.bring_up(static_cast<int>(ctx.rng.range(4, 24)));
+  phase("traffic");
+  for (auto &engine : b.engines) engine->stop_traffic = false;
+  if (ok) ok = scenario->body ? scenario->body(ctx, b) : run_traffic(ctx, b);
+  const uint64_t traffic_end = b.cycle();
+  phase("drain");
+  if (ok) ok = b.drain(100000);
+  if (ok && ctx.drain_snoops) {
+    phase("snoop drain");
+    b.host.snoop_all_held();
+    ok = b.run_until([&] { return b.host.idle(); }, 50000, "the snoop drain");
+  }
+  phase("flush");
+  if (ok) ok = b.flush_cache();
+  phase("final drain");
+  if (ok) ok = b.drain(50000);
+  phase("checks");
+  if (ok) b.check_csrs(b.resets > 0 || b.link_drops > 0);
+  if (ok) b.final_check();
+
+  if (options.measure_bw && ctx.bw_target > 0) report_bandwidth(ctx, b);
+  if (options.verbose)
+    for (const auto &engine : b.engines)
+      printf("port %d: ar %llu aw %llu, AR waited %llu cycles, AW waited %llu, held by the read limit %llu, "
+             "by the write limit %llu\n",
+             engine->port(), static_cast<unsigned long long>(engine->stats.ar),
+             static_cast<unsigned long long>(engine->stats.aw),
+             static_cast<unsigned long long>(engine->stats.ar_waits),
+             static_cast<unsigned long long>(engine->stats.aw_waits),
+             static_cast<unsigned long long>(engine->stats.read_limited),
+             static_cast<unsigned long long>(engine->stats.write_limited));
+  report_snoops(b);
+  report_coverage(b);
+  b.scoreboard.report(stdout);
+
+  const HostStats &h = b.host.stats;
+  uint64_t ar = 0, aw = 0, r_err = 0, b_err = 0;
+  for (const auto &engine : b.engines) {
+    ar += engine->stats.ar;
+    aw += engine->stats.aw;
+    r_err += engine->stats.r_slverr;
+    b_err += engine->stats.b_slverr;
+  }
+  const int sb_errors = b.scoreboard.errors();
+  const bool pass = !b.failed() && ok;
+  printf("iny_sim: %s scenario=%s seed=%llu cycles=%llu traffic_end=%llu ar=%llu aw=%llu "
+         "r_slverr=%llu b_slverr=%llu d2h_req=%llu snoops=%llu pulls=%llu bogus=%llu "
+         "harness_errors=%d scoreboard_errors=%d%s%s\n",
+         pass ? "PASS" : "FAIL", scenario->name, static_cast<unsigned long long>(options.seed),
+         static_cast<unsigned long long>(b.cycle()), static_cast<unsigned long long>(traffic_end),
+         static_cast<unsigned long long>(ar), static_cast<unsigned long long>(aw),
+         static_cast<unsigned long long>(r_err), static_cast<unsigned long long>(b_err),
+         static_cast<unsigned long long>(h.reads + h.writes), static_cast<unsigned long long>(h.snoops),
+         static_cast<unsigned long long>(h.pulls), static_cast<unsigned long long>(h.bogus),
+         errors().count(), sb_errors, errors().count() ? " first: " : "",
+         errors().count() ? errors().first().c_str() : "");
+  return pass ? 0 : 1;
+}

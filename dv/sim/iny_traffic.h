@@ -1,0 +1,41 @@
+#ifndef INY_TRAFFIC_H
+#define INY_TRAFFIC_H
+
+#include <functional>
+
+#include "iny_axi_engine.h"
+
+struct TrafficKnobs {
+  double rate = 1.0;        // chance per cycle to queue a burst while there is room
+  int queue = 4;            // bursts queued ahead of the port
+  double write = 0.5;       // share of writes
+  double cls[4] = {0.55, 0.2, 0.15, 0.1};  // ownership, weak, strong, flush
+  double incr = 0.7;        // burst types, the rest FIXED
+  double wrap = 0.15;
+  double full = 0.5;        // whole-line beats, otherwise narrow
+  double unaligned = 0.2;
+  double partial = 0.3;     // random strobes within the lanes
+  double lock = 0.02;       // exclusive accesses
+  int max_beats = 16;
+  int ids = 16;             // 1 gives a single ID
+  int id_base = 0;
+};
+
+using LinePicker = std::function<uint64_t(Rng &, bool write)>;
+
+// Queues random bursts on an engine, one per call at most.
+class RandomTraffic {
+ public:
+  RandomTraffic(const TrafficKnobs &knobs, LinePicker pick) : knobs_(knobs), pick_(pick) {}
+  void operator()(AxiEngine &engine, uint64_t cycle);
+
+ private:
+  TrafficKnobs knobs_;
+  LinePicker pick_;
+};
+
+AxiBurst random_burst(Rng &rng, const TrafficKnobs &knobs, bool write, uint64_t line);
+AxiBurst line_burst(Rng &rng, bool write, uint64_t line, int lines, uint8_t id, uint8_t user);
+void fill_write_data(Rng &rng, AxiBurst &burst, double partial);
+
+#endif
