@@ -1,0 +1,1305 @@
+#include <cstdio>
+#include <algorithm>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "iny_ref_model.h"
+#include "iny_scoreboard.h"
+
+using namespace iny;
+
+namespace {
+
+constexpr uint64_t kAll = ~0ull;
+
+Line pattern(uint64_t seed) {
+  Line value;
+  for (int i = 0; i < kLineBytes; ++i) value[i] = uint8_t(seed * 131 + i * 7 + 1);
+  return value;
+}
+
+void initial_line(uint64_t line, uint8_t *out) {
+  for (int i = 0; i < kLineBytes; ++i) out[i] = uint8_t(line * 13 + i);
+}
+
+Line initial_of(uint64_t line) {
+  Line value;
+  initial_line(line, value.data());
+  return value;
+}
+
+uint32_t read_cqid(uint64_t line, uint32_t index) { return (bank_of(line) << 6) | index; }
+
+// A host, a clock and the scoreboard, driven by hand.
+class Bench {
+ public:
+  explicit Bench(SbConfig config = SbConfig{false, 0, {0, 0, 0, 0}, 32})
+      : log_(tmpfile()), sb_(config, initial_line) {
+    sb_.set_log(log_, 1000);
+    sb_.reset_asserted(0);
+    sb_.reset_released(4);
+    sb_.link_active(10);
+    now_ = 20;
+  }
+  ~Bench() { fclose(log_); }
+
+  Scoreboard &sb() { return sb_; }
+  uint64_t now() const { return now_; }
+  void wait(uint64_t cycles) { now_ += cycles; }
+
+  Line host(uint64_t line) const {
+    auto found = host_.find(line);
+    return found != host_.end() ? found->second : initial_of(line);
+  }
+
+  // AXI
+  void ar(int port, uint32_t id, uint64_t addr, uint32_t len = 0, uint32_t size = 6,
+          uint32_t burst = axi_burst::INCR) {
+    sb_.ar(AxiAr{port, id, addr, len, size, burst, false, ++now_});
+  }
+  void r(int port, uint32_t id, const Line &data, uint32_t resp = axi_resp::OKAY,
+         bool last = true) {
+    AxiR beat{port, id, {}, resp, last, ++now_};
+    memcpy(beat.data, data.data(), kLineBytes);
+    sb_.r(beat);
+  }
+  void aw(int port, uint32_t id, uint64_t addr, uint32_t user, uint32_t len = 0,
+          uint32_t size = 6, uint32_t burst = axi_burst::INCR) {
+    sb_.aw(AxiAw{port, id, addr, len, size, burst, false, ++now_, user});
+  }
+  void w(int port, const Line &data, uint64_t strb = kAll, bool last = true) {
+    AxiW beat{port, {}, strb, last, ++now_};
+    memcpy(beat.data, data.data(), kLineBytes);
+    sb_.w(beat);
+  }
+  void b(int port, uint32_t id, uint32_t resp = axi_resp::OKAY) {
+    sb_.b(AxiB{port, id, resp, ++now_});
+  }
+
+  // link
+  void req(uint32_t opcode, uint32_t cqid, uint64_t line) {
+    sb_.d2h_req(D2hReq{0, opcode, cqid, line, ++now_});
+  }
+  void rsp(uint32_t opcode, uint32_t uqid) { sb_.d2h_rsp(D2hRsp{opcode, uqid, ++now_}); }
+  void data(uint32_t uqid, uint64_t line, const Line &value, uint64_t byte_en = kAll,
+            bool bogus = false, bool poison = false, bool applied = true) {
+    D2hData message{uqid, {}, byte_en, bogus, poison, ++now_};
+    memcpy(message.data, value.data(), kLineBytes);
+    sb_.d2h_data(message);
+    if (!bogus && applied) {
+      Line merged = host(line);
+      merge_line(merged, value, byte_en);
+      host_[line] = merged;
+    }
+  }
+  void snoop(uint32_t opcode, uint32_t uqid, uint64_t line) {
+    sb_.h2d_req(H2dReq{opcode, uqid, line, ++now_});
+  }
+  void hrsp(uint32_t opcode, uint32_t cqid, uint32_t uqid = 0, uint32_t go = go_state::I) {
+    sb_.h2d_rsp(H2dRsp{0, opcode, cqid, go, uqid, ++now_});
+  }
+  void go(uint32_t cqid, uint32_t state) { hrsp(h2d_rsp::GO, cqid, 0, state); }
+  void hdata(uint32_t cqid, const Line &value, bool poison = false) {
+    H2dData message{cqid, {}, poison, ++now_};
+    memcpy(message.data, value.data(), kLineBytes);
+    sb_.h2d_data(message);
+  }
+
+  // Common flows
+  void read_miss(int port, uint32_t id, uint64_t line, uint32_t cqid_index, uint32_t state,
+                 uint32_t opcode = d2h_req::RdAny) {
+    const uint32_t cqid = read_cqid(line, cqid_index);
+    ar(port, id, line << 6);
+    req(opcode, cqid, line);
+    go(cqid, state);
+    hdata(cqid, host(line));
+    r(port, id, host(line));
+  }
+  void own_write(int port, uint32_t id, uint64_t line, const Line &value, uint64_t strb = kAll) {
+    aw(port, id, line << 6, write_class::Ownership);
+    w(port, value, strb);
+    b(port, id);
+  }
+  void flush_all() {
+    req(d2h_req::CacheFlushed, kCqidCacheFlushed, 0);
+    go(kCqidCacheFlushed, go_state::I);
+  }
+
+  int finish() {
+    sb_.final_check([this](uint64_t line, uint8_t *out) {
+      const Line value = host(line);
+      memcpy(out, value.data(), kLineBytes);
+    });
+    return sb_.errors();
+  }
+
+  std::string log_text() {
+    fflush(log_);
+    rewind(log_);
+    std::string text;
+    char buffer[512];
+    while (fgets(buffer, sizeof buffer, log_)) text += buffer;
+    return text;
+  }
+
+ private:
+  FILE *log_;
+  Scoreboard sb_;
+  uint64_t now_ = 0;
+  std::map<uint64_t, Line> host_;
+};
+
+struct Case {
+  const char *name;
+  const char *expect;  // nullptr: no error allowed, else text of the first expected error
+  std::function<void(Bench &)> body;
+  SbConfig config = SbConfig{false, 0, {0, 0, 0, 0}, 32};
+};
+
+constexpr uint64_t X = 0x1234;
+constexpr uint64_t Y = 0x2235;
+constexpr uint32_t kW0 = kCqidWriteBase;
+constexpr uint32_t kW1 = kCqidWriteBase + 1;
+
+// LEGAL SEQUENCES
+
+void dirty_line(Bench &t, uint64_t line, const Line &value) {
+  t.read_miss(0, 1, line, 0, go_state::E);
+  t.own_write(1, 2, line, value);
+}
+
+std::vector<Case> legal_cases() {
+  std::vector<Case> cases;
+
+  cases.push_back({"read miss, GO-E, SnpInv RspIHitSE", nullptr, [](Bench &t) {
+                     t.read_miss(0, 1, X, 3, go_state::E);
+                     t.snoop(h2d_req::SnpInv, 7, X);
+                     t.rsp(d2h_rsp::RspIHitSE, 7);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"ownership hit on E, SnpData forwards new data", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(1));
+                     t.snoop(h2d_req::SnpData, 9, X);
+                     t.data(9, X, pattern(1));
+                     t.rsp(d2h_rsp::RspSFwdM, 9);
+                     t.ar(2, 0, X << 6);
+                     t.r(2, 0, pattern(1));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"DirtyEvict, SnpInv RspIFwdM, GO_WritePull, Bogus 1", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(2));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.data(11, X, pattern(2));
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(2), kAll, true);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"pull committed before the snoop, RspIHitI, Bogus 0", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(3));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIHitI, 11);
+                     t.data(12, X, pattern(3));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO_WritePull overtakes the snoop, pull not yet committed", nullptr,
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(4));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.data(11, X, pattern(4));
+                     t.data(12, X, pattern(4), kAll, true);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"evict issued before the snoop transfers after its answer", nullptr,
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(5));
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.data(11, X, pattern(5));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(5), kAll, true);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"snoop pending across the evict request, Bogus 1", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(6));
+                     t.snoop(h2d_req::SnpData, 11, X);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(6), kAll, true);
+                     t.data(11, X, pattern(6));
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"CleanEvict answered GO_WritePull and GO_WritePull_Drop", nullptr,
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::E);
+                     t.req(d2h_req::CleanEvict, kW0, X);
+                     t.snoop(h2d_req::SnpInv, 3, X);
+                     t.rsp(d2h_rsp::RspIHitSE, 3);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 4);
+                     t.data(4, X, initial_of(X));
+                     t.read_miss(0, 1, Y, 1, go_state::S);
+                     t.req(d2h_req::CleanEvict, kW1, Y);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW1);
+                     t.flush_all();
+                   },
+                   SbConfig{false, 2, {0, 0, 0, 0}, 32}});
+
+  cases.push_back({"weak full write, ExtCmp first, then read miss", nullptr, [](Bench &t) {
+                     t.aw(0, 4, X << 6, write_class::Weak);
+                     t.w(0, pattern(7));
+                     t.req(d2h_req::WOWrInvF, kW0, X);
+                     t.hrsp(h2d_rsp::ExtCmp, kW0);
+                     t.hrsp(h2d_rsp::Fast_GO_WritePull, kW0, 20);
+                     t.data(20, X, pattern(7));
+                     t.b(0, 4);
+                     t.read_miss(1, 0, X, 2, go_state::S);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"partial WrInv with WritePull then GO-I", nullptr, [](Bench &t) {
+                     const uint64_t strb = 0x00000000ffff0000ull;
+                     t.aw(3, 9, X << 6, write_class::Strong);
+                     t.w(3, pattern(8), strb);
+                     t.req(d2h_req::WrInv, kW0, X);
+                     t.hrsp(h2d_rsp::WritePull, kW0, 30);
+                     t.data(30, X, pattern(8), strb);
+                     t.go(kW0, go_state::I);
+                     t.b(3, 9);
+                     Line expected = initial_of(X);
+                     merge_line(expected, pattern(8), strb);
+                     t.read_miss(1, 0, X, 2, go_state::I);
+                     t.ar(2, 0, X << 6);
+                     t.req(d2h_req::RdAny, read_cqid(X, 4), X);
+                     t.hdata(read_cqid(X, 4), expected);
+                     t.go(read_cqid(X, 4), go_state::I);
+                     t.r(2, 0, expected);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"ordered write waits for the weak write's ExtCmp", nullptr, [](Bench &t) {
+                     t.aw(0, 1, X << 6, write_class::Weak);
+                     t.w(0, pattern(9));
+                     t.req(d2h_req::WOWrInvF, kW0, X);
+                     t.hrsp(h2d_rsp::Fast_GO_WritePull, kW0, 40);
+                     t.data(40, X, pattern(9));
+                     t.aw(0, 2, Y << 6, write_class::Strong);
+                     t.w(0, pattern(10));
+                     t.hrsp(h2d_rsp::ExtCmp, kW0);
+                     t.req(d2h_req::ItoMWr, kW1, Y);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW1, 41);
+                     t.b(0, 1);
+                     t.b(0, 2);
+                     t.data(41, Y, pattern(10));
+                     t.flush_all();
+                   },
+                   SbConfig{false, 0, {0x0004, 0, 0, 0}, 32}});
+
+  cases.push_back({"GO-Err returns the H2D Data with SLVERR", nullptr, [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 5);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.hdata(cqid, pattern(11));
+                     t.go(cqid, go_state::Err);
+                     t.r(0, 1, pattern(11), axi_resp::SLVERR);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"RdShared with CTRL.RD_SHARED set", nullptr,
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S, d2h_req::RdShared);
+                     t.flush_all();
+                   },
+                   SbConfig{true, 0, {0, 0, 0, 0}, 32}});
+
+  cases.push_back({"two ports write one M line, a read sees either order", nullptr,
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(12));
+                     t.ar(3, 5, X << 6);
+                     t.aw(0, 1, X << 6, write_class::Ownership);
+                     t.aw(1, 1, X << 6, write_class::Ownership);
+                     t.w(0, pattern(13));
+                     t.w(1, pattern(14));
+                     t.r(3, 5, pattern(14));
+                     t.b(1, 1);
+                     t.b(0, 1);
+                     t.snoop(h2d_req::SnpInv, 2, X);
+                     t.data(2, X, pattern(13));
+                     t.rsp(d2h_rsp::RspIFwdM, 2);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO seen after the snoop: answered from the install", nullptr,
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 6);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.snoop(h2d_req::SnpInv, 5, X);
+                     t.go(cqid, go_state::E);
+                     t.hdata(cqid, t.host(X));
+                     t.rsp(d2h_rsp::RspIHitSE, 5);
+                     t.r(0, 1, t.host(X));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO seen after the snoop: answered before it", nullptr, [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 6);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.snoop(h2d_req::SnpInv, 5, X);
+                     t.go(cqid, go_state::E);
+                     t.hdata(cqid, t.host(X));
+                     t.rsp(d2h_rsp::RspIHitI, 5);
+                     t.r(0, 1, t.host(X));
+                     t.req(d2h_req::CleanEvictNoData, kW0, X);
+                     t.go(kW0, go_state::I);
+                     t.flush_all();
+                   },
+                   SbConfig{false, 1, {0, 0, 0, 0}, 32}});
+
+  cases.push_back({"link down loses the dirty line, reads fail until active", nullptr,
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(15));
+                     t.ar(0, 3, X << 6);
+                     t.sb().link_down(t.now() + 1);
+                     t.wait(10);
+                     t.ar(1, 3, Y << 6);
+                     t.r(0, 3, Line{}, axi_resp::SLVERR);
+                     t.r(1, 3, Line{}, axi_resp::SLVERR);
+                     t.sb().link_active(t.now() + 1);
+                     t.wait(10);
+                     t.read_miss(2, 0, X, 0, go_state::S);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"narrow INCR, WRAP and FIXED reads over two lines", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(16));
+                     t.read_miss(0, 1, X + 1, 7, go_state::E);
+                     t.ar(2, 1, (X << 6) + 56, 3, 3);
+                     t.r(2, 1, pattern(16), axi_resp::OKAY, false);
+                     t.r(2, 1, initial_of(X + 1), axi_resp::OKAY, false);
+                     t.r(2, 1, initial_of(X + 1), axi_resp::OKAY, false);
+                     t.r(2, 1, initial_of(X + 1), axi_resp::OKAY, true);
+                     t.ar(2, 2, (X << 6) + 64, 3, 6, axi_burst::WRAP);
+                     t.r(2, 2, initial_of(X + 1), axi_resp::OKAY, false);
+                     t.r(2, 2, initial_of(X + 2), axi_resp::OKAY, false);
+                     t.r(2, 2, initial_of(X + 3), axi_resp::OKAY, false);
+                     t.r(2, 2, pattern(16), axi_resp::OKAY, true);
+                     t.ar(2, 3, (X << 6) + 8, 2, 2, axi_burst::FIXED);
+                     t.r(2, 3, pattern(16), axi_resp::OKAY, false);
+                     t.r(2, 3, pattern(16), axi_resp::OKAY, false);
+                     t.r(2, 3, pattern(16), axi_resp::OKAY, true);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 1);
+                     t.data(1, X, pattern(16));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO_ERR_WritePull on a DirtyEvict: the host drops the data", nullptr,
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(17));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_ERR_WritePull, kW0, 5);
+                     t.data(5, X, pattern(17), kAll, false, false, false);
+                     t.read_miss(0, 3, X, 1, go_state::S);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"allocation off: RdShared, GO-S not cached, ItoMWr", nullptr, [](Bench &t) {
+                     t.sb().set_alloc_enable(false, t.now());
+                     t.read_miss(0, 1, X, 0, go_state::S, d2h_req::RdShared);
+                     t.read_miss(0, 2, X, 1, go_state::S, d2h_req::RdShared);
+                     t.aw(1, 3, X << 6, write_class::Ownership);
+                     t.w(1, pattern(18));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 6);
+                     t.data(6, X, pattern(18));
+                     t.b(1, 3);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"poisoned fill: SLVERR reads, evict carries poison", nullptr, [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 8);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.go(cqid, go_state::M);
+                     t.hdata(cqid, t.host(X), true);
+                     t.r(0, 1, Line{}, axi_resp::SLVERR);
+                     t.ar(1, 1, X << 6);
+                     t.r(1, 1, pattern(0), axi_resp::SLVERR);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 2);
+                     t.data(2, X, t.host(X), kAll, false, true);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"tracker timeout: SLVERR with zero data, late GO installs", nullptr,
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 9);
+                     t.sb().set_timeout_tick(100, t.now());
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.wait(800);
+                     t.r(0, 1, Line{}, axi_resp::SLVERR);
+                     t.go(cqid, go_state::S);
+                     t.hdata(cqid, t.host(X));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"block reset in mid-traffic, then retrain", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(19));
+                     t.ar(0, 3, X << 6);
+                     t.aw(1, 3, Y << 6, write_class::Weak);
+                     t.sb().reset_asserted(t.now() + 1);
+                     t.wait(5);
+                     t.sb().reset_released(t.now() + 1);
+                     t.wait(300);
+                     t.sb().link_active(t.now() + 1);
+                     t.wait(5);
+                     t.read_miss(2, 0, X, 0, go_state::S);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"illegal host answers are dropped by the block", nullptr, [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 10);
+                     t.aw(0, 1, X << 6, write_class::Ownership);
+                     t.w(0, pattern(20), 0xff);
+                     t.req(d2h_req::RdOwn, cqid, X);
+                     t.go(cqid, go_state::S);
+                     t.go(400, go_state::I);
+                     t.hrsp(h2d_rsp::ExtCmp, kW0 + 5);
+                     t.hdata(cqid, t.host(X));
+                     t.go(cqid, go_state::M);
+                     t.hdata(cqid, t.host(X));
+                     t.b(0, 1);
+                     Line merged = initial_of(X);
+                     merge_line(merged, pattern(20), 0xff);
+                     t.req(d2h_req::DirtyEvict, kW1, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW1, 3);
+                     t.data(3, X, merged);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"two requests on two lanes in one cycle, partial WOWrInv, CLFlush", nullptr,
+                   [](Bench &t) {
+                     t.ar(0, 1, X << 6);
+                     t.ar(1, 1, Y << 6);
+                     const uint64_t cycle = t.now() + 1;
+                     t.sb().d2h_req(D2hReq{0, d2h_req::RdAny, read_cqid(X, 0), X, cycle});
+                     t.sb().d2h_req(D2hReq{1, d2h_req::RdAny, read_cqid(Y, 0), Y, cycle});
+                     t.wait(1);
+                     t.go(read_cqid(X, 0), go_state::I);
+                     t.go(read_cqid(Y, 0), go_state::I);
+                     t.hdata(read_cqid(X, 0), t.host(X));
+                     t.hdata(read_cqid(Y, 0), t.host(Y));
+                     t.r(0, 1, t.host(X));
+                     t.r(1, 1, t.host(Y));
+                     t.aw(2, 7, X << 6, write_class::Weak);
+                     t.w(2, pattern(21), 0xf0f0);
+                     t.req(d2h_req::WOWrInv, kW0, X);
+                     t.hrsp(h2d_rsp::Fast_GO_WritePull, kW0, 8);
+                     t.data(8, X, pattern(21), 0xf0f0);
+                     t.hrsp(h2d_rsp::ExtCmp, kW0);
+                     t.b(2, 7);
+                     t.aw(3, 7, Y << 6, write_class::Flush);
+                     t.w(3, pattern(22));
+                     t.req(d2h_req::CLFlush, kCqidClflushBase, Y);
+                     t.go(kCqidClflushBase, go_state::I);
+                     t.b(3, 7);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO_WritePull_Drop on a DirtyEvict loses the line", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(23));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.read_miss(2, 0, X, 1, go_state::S);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"DirtyEvict of a line dirtied by a write whose B is still owed", nullptr,
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::E);
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(24));
+                     t.snoop(h2d_req::SnpData, 6, X);
+                     t.rsp(d2h_rsp::RspSFwdM, 6);
+                     t.data(6, X, pattern(24));
+                     t.b(1, 2);
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(25), 0xff00);
+                     t.req(d2h_req::RdOwn, read_cqid(X, 1), X);
+                     t.go(read_cqid(X, 1), go_state::E);
+                     t.hdata(read_cqid(X, 1), t.host(X));
+                     t.b(1, 2);
+                     Line merged = pattern(24);
+                     merge_line(merged, pattern(25), 0xff00);
+                     t.aw(2, 2, X << 6, write_class::Ownership);
+                     t.w(2, pattern(26), 0xff);
+                     merge_line(merged, pattern(26), 0xff);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.b(2, 2);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 7);
+                     t.data(7, X, merged);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"ownership write waiting on a GO-E fill hits, DirtyEvict before its B", nullptr,
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 0);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(27), 0xff);
+                     t.go(cqid, go_state::E);
+                     t.hdata(cqid, t.host(X));
+                     t.r(0, 1, t.host(X));
+                     Line merged = t.host(X);
+                     merge_line(merged, pattern(27), 0xff);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 8);
+                     t.data(8, X, merged);
+                     t.b(1, 2);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"full ownership write waiting on a poisoned fill clears the poison", nullptr,
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 0);
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(28), 0xff);
+                     t.req(d2h_req::RdOwn, cqid, X);
+                     t.aw(1, 3, X << 6, write_class::Ownership);
+                     t.w(1, pattern(29));
+                     t.hdata(cqid, t.host(X), true);
+                     t.go(cqid, go_state::E);
+                     t.b(1, 2);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 9);
+                     t.data(9, X, pattern(29));
+                     t.b(1, 3);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"two partial strong writes from two ports, the younger one goes first", nullptr,
+                   [](Bench &t) {
+                     t.aw(0, 4, X << 6, write_class::Strong);
+                     t.w(0, pattern(35), 0xff00);
+                     t.aw(3, 0, X << 6, write_class::Strong);
+                     t.w(3, pattern(36), 0x1);
+                     t.req(d2h_req::WrInv, kW0, X);
+                     t.hrsp(h2d_rsp::WritePull, kW0, 13);
+                     t.data(13, X, pattern(36), 0x1);
+                     t.go(kW0, go_state::I);
+                     t.b(3, 0);
+                     t.req(d2h_req::WrInv, kW1, X);
+                     t.hrsp(h2d_rsp::WritePull, kW1, 14);
+                     t.data(14, X, pattern(35), 0xff00);
+                     t.go(kW1, go_state::I);
+                     t.b(0, 4);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"two full ownership writes from two ports, the younger one takes the first RdOwnNoData",
+                   nullptr, [](Bench &t) {
+                     t.aw(0, 5, X << 6, write_class::Ownership);
+                     t.w(0, pattern(37));
+                     t.aw(3, 1, X << 6, write_class::Ownership);
+                     t.w(3, pattern(38));
+                     t.req(d2h_req::RdOwnNoData, read_cqid(X, 0), X);
+                     t.go(read_cqid(X, 0), go_state::M);
+                     t.b(3, 1);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 15);
+                     t.data(15, X, pattern(38));
+                     t.req(d2h_req::RdOwnNoData, read_cqid(X, 1), X);
+                     t.go(read_cqid(X, 1), go_state::M);
+                     t.b(0, 5);
+                     t.req(d2h_req::DirtyEvict, kW1, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW1, 16);
+                     t.data(16, X, pattern(37));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"ownership write hits E after a SnpCur answered RspVHitV, DirtyEvict before its B",
+                   nullptr, [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 0);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(39), 0xf0);
+                     t.hdata(cqid, t.host(X));
+                     t.go(cqid, go_state::E);
+                     t.snoop(h2d_req::SnpCur, 17, X);
+                     t.rsp(d2h_rsp::RspVHitV, 17);
+                     t.r(0, 1, t.host(X));
+                     Line merged = t.host(X);
+                     merge_line(merged, pattern(39), 0xf0);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 18);
+                     t.data(18, X, merged);
+                     t.b(1, 2);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"two reads from two ports, the younger one is served by the first GO-I fill",
+                   nullptr, [](Bench &t) {
+                     const uint32_t first = read_cqid(X, 0);
+                     const uint32_t second = read_cqid(X, 1);
+                     t.ar(0, 1, X << 6);
+                     t.ar(3, 2, X << 6);
+                     t.req(d2h_req::RdAny, first, X);
+                     t.hdata(first, t.host(X));
+                     t.go(first, go_state::I);
+                     t.r(3, 2, t.host(X));
+                     t.req(d2h_req::RdAny, second, X);
+                     t.hdata(second, t.host(X));
+                     t.go(second, go_state::I);
+                     t.r(0, 1, t.host(X));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"two flush writes from two ports, the younger one completes first", nullptr,
+                   [](Bench &t) {
+                     t.aw(0, 6, X << 6, write_class::Flush);
+                     t.w(0, pattern(40));
+                     t.aw(3, 3, X << 6, write_class::Flush);
+                     t.w(3, pattern(41));
+                     t.req(d2h_req::CLFlush, kCqidClflushBase, X);
+                     t.go(kCqidClflushBase, go_state::I);
+                     t.b(3, 3);
+                     t.req(d2h_req::CLFlush, kCqidClflushBase + 1, X);
+                     t.go(kCqidClflushBase + 1, go_state::I);
+                     t.b(0, 6);
+                     t.flush_all();
+                   }});
+
+  {
+    Case drop{"ownership write drops an S copy silently under CleanEvict, SnpData RspIHitI", nullptr,
+              [](Bench &t) {
+                const uint32_t cqid = read_cqid(X, 1);
+                t.read_miss(0, 1, X, 0, go_state::S);
+                t.aw(1, 2, X << 6, write_class::Ownership);
+                t.w(1, pattern(42), 0xff);
+                t.snoop(h2d_req::SnpData, 19, X);
+                t.rsp(d2h_rsp::RspIHitI, 19);
+                t.req(d2h_req::RdOwn, cqid, X);
+                t.hdata(cqid, t.host(X));
+                t.go(cqid, go_state::E);
+                t.b(1, 2);
+                Line merged = t.host(X);
+                merge_line(merged, pattern(42), 0xff);
+                t.req(d2h_req::DirtyEvict, kW0, X);
+                t.hrsp(h2d_rsp::GO_WritePull, kW0, 20);
+                t.data(20, X, merged);
+                t.flush_all();
+              }};
+    drop.config = SbConfig{false, clean_policy::Evict, {0, 0, 0, 0}, 32};
+    cases.push_back(drop);
+  }
+
+  cases.push_back({"full ownership write on a poisoned M line clears the poison before its B",
+                   nullptr, [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 0);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.hdata(cqid, t.host(X), true);
+                     t.go(cqid, go_state::M);
+                     t.r(0, 1, t.host(X), axi_resp::SLVERR);
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(30));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 10);
+                     t.data(10, X, pattern(30));
+                     t.b(1, 2);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"read looked up on a poisoned S line fails after the line left", nullptr,
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 0);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.hdata(cqid, t.host(X), true);
+                     t.go(cqid, go_state::S);
+                     t.r(0, 1, t.host(X), axi_resp::SLVERR);
+                     t.ar(0, 2, X << 6);
+                     t.aw(1, 3, X << 6, write_class::Strong);
+                     t.w(1, pattern(31));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 11);
+                     t.data(11, X, pattern(31));
+                     t.r(0, 2, Line{}, axi_resp::SLVERR);
+                     t.b(1, 3);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"two-line burst fails on one line while its other line has another burst's GO-Err",
+                   nullptr, [](Bench &t) {
+                     const uint64_t z = X + 1;
+                     t.aw(1, 2, X << 6, write_class::Ownership);
+                     t.w(1, pattern(32), 0xff);
+                     t.req(d2h_req::RdOwn, read_cqid(X, 0), X);
+                     t.aw(0, 1, X << 6, write_class::Ownership, 1);
+                     t.w(0, pattern(33), 0xff, false);
+                     t.w(0, pattern(34), 0xff, true);
+                     t.req(d2h_req::RdOwn, read_cqid(z, 2), z);
+                     t.go(read_cqid(X, 0), go_state::Err);
+                     t.hdata(read_cqid(X, 0), t.host(X));
+                     t.go(read_cqid(z, 2), go_state::Err);
+                     t.hdata(read_cqid(z, 2), t.host(z));
+                     t.req(d2h_req::RdOwn, read_cqid(X, 1), X);
+                     t.go(read_cqid(X, 1), go_state::E);
+                     t.hdata(read_cqid(X, 1), t.host(X));
+                     t.b(0, 1, axi_resp::SLVERR);
+                     t.b(1, 2, axi_resp::SLVERR);
+                     Line merged = t.host(X);
+                     merge_line(merged, pattern(33), 0xff);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, merged);
+                     t.flush_all();
+                   }});
+
+  return cases;
+}
+
+// ILLEGAL SEQUENCES
+
+std::vector<Case> illegal_cases() {
+  std::vector<Case> cases;
+  const SbConfig evict_policy{false, 2, {0, 0, 0, 0}, 32};
+
+  cases.push_back({"read returns data older than a completed write",
+                   "read data differs from every value", [](Bench &t) {
+                     dirty_line(t, X, pattern(1));
+                     t.ar(0, 3, X << 6);
+                     t.r(0, 3, initial_of(X));
+                   }});
+
+  cases.push_back({"read sees half of a write line operation", "read data differs", [](Bench &t) {
+                     dirty_line(t, X, pattern(1));
+                     t.aw(1, 1, X << 6, write_class::Ownership);
+                     t.ar(0, 3, X << 6);
+                     t.w(1, pattern(2));
+                     Line torn = pattern(1);
+                     merge_line(torn, pattern(2), 0xffull);
+                     t.r(0, 3, torn);
+                     t.b(1, 1);
+                   }});
+
+  cases.push_back({"RdAny while CTRL.RD_SHARED is 1", "does not follow CTRL.RD_SHARED",
+                   [](Bench &t) { t.read_miss(0, 1, X, 0, go_state::S, d2h_req::RdAny); },
+                   SbConfig{true, 0, {0, 0, 0, 0}, 32}});
+
+  cases.push_back({"second request on a line while one is outstanding", "is outstanding on the line",
+                   [](Bench &t) {
+                     t.ar(0, 1, X << 6);
+                     t.ar(1, 1, X << 6);
+                     t.req(d2h_req::RdAny, read_cqid(X, 0), X);
+                     t.req(d2h_req::RdAny, read_cqid(X, 1), X);
+                   }});
+
+  cases.push_back({"CQID reused while outstanding", "CQID reused", [](Bench &t) {
+                     t.ar(0, 1, X << 6);
+                     t.ar(1, 1, (X + 4) << 6);
+                     t.req(d2h_req::RdAny, read_cqid(X, 0), X);
+                     t.req(d2h_req::RdAny, read_cqid(X, 0), X + 4);
+                   }});
+
+  cases.push_back({"read CQID from the wrong bank", "outside its range or bank", [](Bench &t) {
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, ((bank_of(X) + 1) & 3) << 6, X);
+                   }});
+
+  cases.push_back({"DirtyEvict of a line held S", "DirtyEvict for a line held S", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                   }});
+
+  cases.push_back({"CleanEvict while the clean victim policy is silent", "does not follow CTRL.CLEAN_VICTIM",
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.req(d2h_req::CleanEvict, kW0, X);
+                   }});
+
+  cases.push_back({"SnpInv on an M line answered RspIHitI", "snoop answer not allowed",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(1));
+                     t.snoop(h2d_req::SnpInv, 4, X);
+                     t.rsp(d2h_rsp::RspIHitI, 4);
+                   }});
+
+  cases.push_back({"Bogus 0 after the data left on a snoop", "Bogus 0 after the line's data left",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(2));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.data(11, X, pattern(2));
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(2));
+                   }});
+
+  cases.push_back({"Bogus 1 with no snoop in between", "Bogus 1 although no data left",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(2));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(2), kAll, true);
+                   }});
+
+  cases.push_back({"D2H Data for an unknown UQID", "no pull or snoop owed",
+                   [](Bench &t) { t.data(99, X, pattern(1)); }});
+
+  cases.push_back({"WrInv pull with the wrong byte enables", "wrong byte enables", [](Bench &t) {
+                     t.aw(3, 9, X << 6, write_class::Strong);
+                     t.w(3, pattern(8), 0xffull);
+                     t.req(d2h_req::WrInv, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 30);
+                     t.data(30, X, pattern(8), kAll);
+                   }});
+
+  cases.push_back({"SLVERR read with no cause", "SLVERR read with no GO-Err", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.ar(0, 2, X << 6);
+                     t.r(0, 2, Line{}, axi_resp::SLVERR);
+                   }});
+
+  cases.push_back({"read accepted while the link is down returns OKAY",
+                   "while the link was not active returned OKAY", [](Bench &t) {
+                     t.sb().link_down(t.now() + 1);
+                     t.wait(20);
+                     t.ar(0, 1, X << 6);
+                     t.r(0, 1, initial_of(X));
+                   }});
+
+  cases.push_back({"R of two bursts on one ID swapped", "read data differs", [](Bench &t) {
+                     dirty_line(t, X, pattern(3));
+                     t.read_miss(0, 0, Y, 1, go_state::S);
+                     t.ar(2, 4, X << 6);
+                     t.ar(2, 4, Y << 6);
+                     t.r(2, 4, initial_of(Y));
+                     t.r(2, 4, pattern(3));
+                   }});
+
+  cases.push_back({"RLAST on the wrong beat", "RLAST on the wrong beat", [](Bench &t) {
+                     t.read_miss(0, 0, X, 1, go_state::S);
+                     t.ar(2, 4, X << 6, 1);
+                     t.r(2, 4, initial_of(X), axi_resp::OKAY, true);
+                   }});
+
+  cases.push_back({"weak write B before its ExtCmp", "before the line operation completed",
+                   [](Bench &t) {
+                     t.aw(0, 4, X << 6, write_class::Weak);
+                     t.w(0, pattern(7));
+                     t.req(d2h_req::WOWrInvF, kW0, X);
+                     t.hrsp(h2d_rsp::Fast_GO_WritePull, kW0, 20);
+                     t.data(20, X, pattern(7));
+                     t.b(0, 4);
+                   }});
+
+  cases.push_back({"ordered write completes ahead of the weak write's ExtCmp",
+                   "ordered write completed before", [](Bench &t) {
+                     t.aw(0, 1, X << 6, write_class::Weak);
+                     t.w(0, pattern(9));
+                     t.req(d2h_req::WOWrInvF, kW0, X);
+                     t.hrsp(h2d_rsp::Fast_GO_WritePull, kW0, 40);
+                     t.aw(0, 2, Y << 6, write_class::Strong);
+                     t.w(0, pattern(10));
+                     t.req(d2h_req::ItoMWr, kW1, Y);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW1, 41);
+                     t.b(0, 2);
+                   },
+                   SbConfig{false, 0, {0x0004, 0, 0, 0}, 32}});
+
+  cases.push_back({"dirty line never written back", "dirty line still in the block",
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::M);
+                     t.own_write(1, 2, X, pattern(4));
+                   }});
+
+  cases.push_back({"more weak writes than WEAK_WRITE_CAP", "WEAK_WRITE_CAP", [](Bench &t) {
+                     for (uint32_t i = 0; i < 3; ++i) {
+                       t.aw(0, i, (X + i) << 6, write_class::Weak);
+                       t.w(0, pattern(i));
+                       t.req(d2h_req::WOWrInvF, kW0 + i, X + i);
+                     }
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 2}});
+
+  cases.push_back({"D2H Req while the link is down", "while the link is not active",
+                   [](Bench &t) {
+                     t.sb().link_down(t.now() + 1);
+                     t.wait(20);
+                     t.req(d2h_req::RdAny, read_cqid(X, 0), X);
+                   }});
+
+  cases.push_back({"write pull data differs from the AXI write", "differs from its AXI write",
+                   [](Bench &t) {
+                     t.aw(0, 4, X << 6, write_class::Strong);
+                     t.w(0, pattern(7));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 20);
+                     t.data(20, X, pattern(8));
+                   }});
+
+  cases.push_back({"snoop data ahead of a RspIHitSE answer", "forwards nothing", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::E);
+                     t.snoop(h2d_req::SnpInv, 4, X);
+                     t.data(4, X, initial_of(X));
+                     t.rsp(d2h_rsp::RspIHitSE, 4);
+                   }});
+
+  cases.push_back({"snoop data after a RspIHitSE answer", "no pull or snoop owed", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::E);
+                     t.snoop(h2d_req::SnpInv, 4, X);
+                     t.rsp(d2h_rsp::RspIHitSE, 4);
+                     t.data(4, X, initial_of(X));
+                   }});
+
+  cases.push_back({"RspIFwdM from a line held S", "snoop answer not allowed", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.snoop(h2d_req::SnpInv, 4, X);
+                     t.data(4, X, initial_of(X));
+                     t.rsp(d2h_rsp::RspIFwdM, 4);
+                   }});
+
+  cases.push_back({"RspSFwdM, then a DirtyEvict of the same data", "snoop answer not allowed",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(3));
+                     t.snoop(h2d_req::SnpData, 4, X);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.data(4, X, pattern(3));
+                     t.rsp(d2h_rsp::RspSFwdM, 4);
+                   }});
+
+  cases.push_back({"D2H Rsp for a UQID with no snoop", "no snoop waiting",
+                   [](Bench &t) { t.rsp(d2h_rsp::RspIHitI, 17); }});
+
+  cases.push_back({"DirtyEvict data older than the last write", "data differs from every value",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(5));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, initial_of(X));
+                   }});
+
+  cases.push_back({"ownership write OKAY on an S line without RdOwn",
+                   "ownership write completed OKAY on a line held I/S", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.own_write(1, 2, X, pattern(6));
+                   }});
+
+  cases.push_back({"RdOwn for a full-line ownership write", "no AXI line operation of that class",
+                   [](Bench &t) {
+                     t.aw(0, 1, X << 6, write_class::Ownership);
+                     t.w(0, pattern(6));
+                     t.req(d2h_req::RdOwn, read_cqid(X, 0), X);
+                   }});
+
+  cases.push_back({"D2H Req between CacheFlushed and its GO-I", "between CacheFlushed",
+                   [](Bench &t) {
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::CacheFlushed, kCqidCacheFlushed, 0);
+                     t.req(d2h_req::RdAny, read_cqid(X, 0), X);
+                   }});
+
+  cases.push_back({"CacheFlushed while a line is held M", "CacheFlushed while the line is held M",
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::M);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"host returns stale data after a write completed", "H2D Data from the host differs",
+                   [](Bench &t) {
+                     t.aw(0, 4, X << 6, write_class::Strong);
+                     t.w(0, pattern(7));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 20);
+                     t.b(0, 4);
+                     const uint32_t cqid = read_cqid(X, 2);
+                     t.ar(1, 0, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.go(cqid, go_state::S);
+                     t.hdata(cqid, initial_of(X));
+                   }});
+
+  cases.push_back({"read returns EXOKAY", "RRESP neither OKAY nor SLVERR", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.ar(0, 2, X << 6);
+                     t.r(0, 2, initial_of(X), axi_resp::EXOKAY);
+                   }});
+
+  cases.push_back({"CleanEvict pull data with Bogus set", "Bogus 1 although no data left",
+                   [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::E);
+                     t.req(d2h_req::CleanEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 4);
+                     t.data(4, X, initial_of(X), kAll, true);
+                   },
+                   evict_policy});
+
+  cases.push_back({"silent drop of an E line while the policy sends CleanEvict",
+                   "that never left", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::E);
+                     t.ar(0, 2, X << 6);
+                     t.req(d2h_req::RdAny, read_cqid(X, 1), X);
+                   },
+                   evict_policy});
+
+  cases.push_back({"read served by GO-Err returns OKAY", "read served by GO-Err returned OKAY",
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 5);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.hdata(cqid, t.host(X));
+                     t.go(cqid, go_state::Err);
+                     t.r(0, 1, t.host(X));
+                   }});
+
+  cases.push_back({"read returns other data than its own fill", "not the H2D Data of its own fill",
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 5);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.hdata(cqid, t.host(X));
+                     t.go(cqid, go_state::I);
+                     t.r(0, 1, pattern(3));
+                   }});
+
+  cases.push_back({"read of a poisoned line returns OKAY", "poisoned line returned OKAY",
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 8);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.go(cqid, go_state::E);
+                     t.hdata(cqid, t.host(X), true);
+                     t.r(0, 1, Line{}, axi_resp::SLVERR);
+                     t.ar(1, 1, X << 6);
+                     t.r(1, 1, t.host(X));
+                   }});
+
+  cases.push_back({"snoop answered before the install its GO announced", "snoop answer not allowed",
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 6);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.go(cqid, go_state::E);
+                     t.snoop(h2d_req::SnpInv, 5, X);
+                     t.rsp(d2h_rsp::RspIHitI, 5);
+                     t.hdata(cqid, t.host(X));
+                   }});
+
+  cases.push_back({"GO_ERR_WritePull on a strong write answered OKAY",
+                   "OKAY although the line operation failed", [](Bench &t) {
+                     t.aw(0, 4, X << 6, write_class::Strong);
+                     t.w(0, pattern(7));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_ERR_WritePull, kW0, 20);
+                     t.data(20, X, pattern(7), kAll, false, false, false);
+                     t.b(0, 4);
+                   }});
+
+  cases.push_back({"ordered write completes before the weak write even issued",
+                   "ordered write completed before", [](Bench &t) {
+                     t.aw(0, 1, X << 6, write_class::Weak);
+                     t.w(0, pattern(9));
+                     t.aw(0, 2, Y << 6, write_class::Strong);
+                     t.w(0, pattern(10));
+                     t.req(d2h_req::ItoMWr, kW1, Y);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW1, 41);
+                     t.b(0, 2);
+                   },
+                   SbConfig{false, 0, {0x0004, 0, 0, 0}, 32}});
+
+  cases.push_back({"CleanEvictNoData while the policy asks for CleanEvict",
+                   "does not follow CTRL.CLEAN_VICTIM", [](Bench &t) {
+                     t.read_miss(0, 1, X, 0, go_state::S);
+                     t.req(d2h_req::CleanEvictNoData, kW0, X);
+                   },
+                   SbConfig{false, 2, {0, 0, 0, 0}, 32}});
+
+  return cases;
+}
+
+// Checks of the burst split against hand-worked addresses
+int burst_checks() {
+  int failures = 0;
+  std::vector<BeatSpan> beats;
+  std::vector<LineSpan> ops;
+  auto expect = [&failures](bool good, const char *what) {
+    if (!good) {
+      printf("FAIL burst split: %s\n", what);
+      ++failures;
+    }
+  };
+
+  split_burst(0x1038, 3, 3, axi_burst::INCR, beats, ops);
+  expect(ops.size() == 2 && ops[0].line == 0x40 && ops[0].beats == 1 && ops[1].line == 0x41 &&
+             ops[1].beats == 3,
+         "narrow INCR across a line");
+  expect(beats[0].lanes == 0xff00000000000000ull && beats[1].lanes == 0xffull &&
+             beats[3].lanes == 0xff0000ull,
+         "narrow INCR lanes");
+
+  split_burst(0x1003, 1, 6, axi_burst::INCR, beats, ops);
+  expect(ops.size() == 2 && beats[0].lanes == ~0x7ull && beats[1].lanes == kAll,
+         "unaligned full-width INCR");
+
+  split_burst(0x1040, 3, 6, axi_burst::WRAP, beats, ops);
+  expect(ops.size() == 4 && ops[0].line == 0x41 && ops[2].line == 0x43 && ops[3].line == 0x40,
+         "WRAP of four lines");
+
+  split_burst(0x1020, 3, 4, axi_burst::WRAP, beats, ops);
+  expect(ops.size() == 1 && ops[0].beats == 4 && ops[0].lanes == kAll, "WRAP inside one line");
+
+  split_burst(0x1030, 1, 5, axi_burst::WRAP, beats, ops);
+  expect(ops.size() == 1 && beats[0].lanes == 0xffffffff00000000ull &&
+             beats[1].lanes == 0xffffffffull,
+         "WRAP of two halves of one line");
+
+  split_burst(0x1004, 7, 2, axi_burst::FIXED, beats, ops);
+  expect(ops.size() == 1 && ops[0].beats == 8 && ops[0].lanes == 0xf0ull, "FIXED");
+
+  split_burst(0x1000 + 63, 2, 0, axi_burst::INCR, beats, ops);
+  expect(ops.size() == 2 && beats[0].lanes == (1ull << 63) && beats[1].lanes == 1ull,
+         "byte INCR across a line");
+  return failures;
+}
+
+// Random write histories with known effect times: every value the line held
+// inside an observation window must pass, and a byte never written must not.
+int value_checks() {
+  uint64_t seed = 0x1f2e3d4c5b6a7988ull;
+  auto next = [&seed](uint64_t range) {
+    seed ^= seed << 13;
+    seed ^= seed >> 7;
+    seed ^= seed << 17;
+    return seed % range;
+  };
+  int failures = 0;
+  int accepted = 0;
+  int rejected = 0;
+
+  for (int trial = 0; trial < 3000; ++trial) {
+    ValueModel model([](uint64_t, uint8_t *out) { memset(out, 0x11, kLineBytes); });
+    struct Truth {
+      double effect;
+      Line data;
+      uint64_t mask;
+    };
+    std::vector<Truth> truth;
+    const int writes = 1 + int(next(12));
+    std::map<int, double> last_effect;  // per port, to keep one ID in AW order
+    for (int i = 0; i < writes; ++i) {
+      const uint64_t lo = 10 + next(60);
+      const uint64_t hi = lo + 1 + next(40);
+      const int port = int(next(3));
+      double effect = lo + (next(1000) + 1) / 1001.0 * (hi - lo);
+      if (last_effect.count(port) && effect <= last_effect[port]) continue;
+      last_effect[port] = effect;
+      Line data;
+      for (auto &byte : data) byte = uint8_t(0x20 + next(0xc0));
+      const uint64_t mask = next(4) == 0 ? kAll : (next(kAll) | 1);
+      const uint64_t serial = model.add_write(7, data, mask, lo, port, 0, uint64_t(i));
+      const bool failed = next(5) == 0;
+      if (next(6)) model.complete_write(serial, hi, failed);
+      if (!failed || next(2)) truth.push_back({effect, data, mask});
+    }
+
+    for (int look = 0; look < 6; ++look) {
+      const uint64_t lo = next(110);
+      const uint64_t hi = lo + 1 + next(30);
+      const double at = lo + (next(1000) + 1) / 1001.0 * (hi - lo);
+      std::vector<const Truth *> order;
+      for (const auto &write : truth) {
+        if (write.effect < at) order.push_back(&write);
+      }
+      std::sort(order.begin(), order.end(),
+                [](const Truth *a, const Truth *b) { return a->effect < b->effect; });
+      Line value;
+      value.fill(0x11);
+      for (const auto *write : order) merge_line(value, write->data, write->mask);
+
+      if (model.observe(7, lo, hi, value, kAll).ok) {
+        ++accepted;
+      } else {
+        ++failures;
+        printf("FAIL value model: trial %d rejects the value held at %.2f in (%llu, %llu)\n",
+               trial, at, (unsigned long long)lo, (unsigned long long)hi);
+      }
+      Line wrong = value;
+      wrong[next(kLineBytes)] = 0xff;
+      if (model.observe(7, lo, hi, wrong, kAll).ok) {
+        ++failures;
+        printf("FAIL value model: trial %d accepts a byte never written\n", trial);
+      } else {
+        ++rejected;
+      }
+    }
+  }
+  if (!failures) printf("pass value model: %d held values accepted, %d forged rejected\n", accepted, rejected);
+  return failures;
+}
+
+}  // namespace
+
+int main() {
+  const int burst_failures = burst_checks();
+  const int value_failures = value_checks();
+  int failures = (burst_failures != 0) + (value_failures != 0);
+  int run = 2;
+  if (!burst_failures) printf("pass burst split\n");
+
+  for (auto &test : legal_cases()) {
+    Bench bench(test.config);
+    test.body(bench);
+    const int errors = bench.finish();
+    ++run;
+    if (errors) {
+      ++failures;
+      printf("FAIL legal: %s: %d errors\n%s", test.name, errors, bench.log_text().c_str());
+    } else {
+      printf("pass legal: %s\n", test.name);
+    }
+  }
+
+  for (auto &test : illegal_cases()) {
+    Bench bench(test.config);
+    test.body(bench);
+    bench.finish();
+    ++run;
+    const std::string log = bench.log_text();
+    if (bench.sb().errors() == 0) {
+      ++failures;
+      printf("FAIL illegal: %s: not flagged\n", test.name);
+    } else if (log.find(test.expect) == std::string::npos) {
+      ++failures;
+      printf("FAIL illegal: %s: flagged, but not with \"%s\"\n%s", test.name, test.expect,
+             log.c_str());
+    } else {
+      printf("pass illegal: %s\n", test.name);
+    }
+  }
+
+  printf("model: %d passed, %d failed\n", run - failures, failures);
+  return failures ? 1 : 0;
+}
