@@ -38,9 +38,9 @@ module iny_mshr_chk
     input logic                                  req_queue_full,
     input logic     [$clog2(RdTrkPerBank+1)-1:0] req_count,
 
-    input logic install_queue_full,
-    input logic [1:0] install_queue_count,
-    input logic install_pick
+    input logic    install_pick,
+    input rd_trk_t install_pick_idx,
+    input logic    read_free
 );
 
   localparam int unsigned NumTrk = RdTrkPerBank;
@@ -128,10 +128,16 @@ module iny_mshr_chk
   ));
 
   a_install_pick_room :
-  assert property (@(posedge clk) disable iff (!rst_n) install_pick |-> !install_queue_full);
+  assert property (@(posedge clk) disable iff (!rst_n) install_pick |-> read_free);
 
-  a_install_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) install_queue_count <= 2'd2);
+  // GO and data applied in the pick cycle count as received
+  a_install_pick_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_pick |-> busy[install_pick_idx] && !queued[install_pick_idx] &&
+      (go_received[install_pick_idx] || (rsp_valid[0] && (rsp_idx[0] == install_pick_idx)) ||
+       (rsp_valid[1] && (rsp_idx[1] == install_pick_idx))) &&
+      (data_received[install_pick_idx] || expect_no_data[install_pick_idx] ||
+       (data_valid && (data_idx == install_pick_idx))));
 
   a_queued_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (queued & ~busy) == '0);
@@ -168,37 +174,37 @@ module iny_mshr_chk
 endmodule
 
 bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .busy               (busy_q),
-    .go_received        (go_q),
-    .data_received      (data_q),
-    .expect_no_data     (no_data_q),
-    .queued             (queued_q),
-    .free_valid         (free_valid),
-    .free_idx           (free_idx),
-    .free_full          (free_full),
-    .free_count         (free_count),
-    .init_active        (init_active),
-    .alloc_valid        (alloc_valid),
-    .retire_valid       (retire_valid),
-    .retire_idx         (retire_idx),
-    .install_valid      (install_valid),
-    .install_ready      (install_ready),
-    .install            (install),
-    .rsp_valid          (rsp_valid),
-    .rsp_idx            (rsp_idx),
-    .data_valid         (data_valid),
-    .data_idx           (data_idx),
-    .fill_rd_valid      (fill_rd_valid),
-    .fill_write         ({g_fill_copy[1].write_here, g_fill_copy[0].write_here}),
-    .fill_read          ({g_fill_copy[1].read_here, g_fill_copy[0].read_here}),
-    .req_valid          (req_valid),
-    .req_ready          (req_ready),
-    .req                (req),
-    .req_queue_full     (req_queue_full),
-    .req_count          (req_count),
-    .install_queue_full (queue_full),
-    .install_queue_count(queue_count),
-    .install_pick       (install_pick)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .busy            (busy_q),
+    .go_received     (go_q),
+    .data_received   (data_q),
+    .expect_no_data  (no_data_q),
+    .queued          (queued_q),
+    .free_valid      (free_valid),
+    .free_idx        (free_idx),
+    .free_full       (free_full),
+    .free_count      (free_count),
+    .init_active     (init_active),
+    .alloc_valid     (alloc_valid),
+    .retire_valid    (retire_valid),
+    .retire_idx      (retire_idx),
+    .install_valid   (install_valid),
+    .install_ready   (install_ready),
+    .install         (install),
+    .rsp_valid       (rsp_valid),
+    .rsp_idx         (rsp_idx),
+    .data_valid      (data_valid),
+    .data_idx        (data_idx),
+    .fill_rd_valid   (fill_rd_valid),
+    .fill_write      ({g_fill_copy[1].write_here, g_fill_copy[0].write_here}),
+    .fill_read       ({g_fill_copy[1].read_here, g_fill_copy[0].read_here}),
+    .req_valid       (req_valid),
+    .req_ready       (req_ready),
+    .req             (req),
+    .req_queue_full  (req_queue_full),
+    .req_count       (req_count),
+    .install_pick    (install_pick),
+    .install_pick_idx(install_pick_idx),
+    .read_free       (read_free)
 );

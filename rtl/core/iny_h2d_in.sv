@@ -296,17 +296,20 @@ module iny_h2d_in
 
   // CREDITS
   // The check and apply stages are the input buffer. They hold at most four messages, below the
-  // advertised depth, and an entry frees as it leaves the apply stage. At link activation the
-  // whole depth is returned, less what is still in the check stage, because that frees later.
+  // advertised depth, and an entry frees as it leaves the apply stage. Its credit is returned in
+  // the next cycle, when the tracker already shows the message. At link activation the whole depth
+  // is returned, less what is still in the check stage, because that frees later.
   logic [ RspCreditW-1:0] rsp_credit_pending;
+  logic [ RspCreditW-1:0] rsp_credit_free;
   logic [ RspCreditW-1:0] rsp_credit_send;
-  logic [ RspCreditW-1:0] rsp_freed;
   logic [DataCreditW-1:0] data_credit_pending;
+  logic [DataCreditW-1:0] data_credit_free;
   logic                   data_credit_send;
 
-  assign rsp_freed = RspCreditW'(apply_valid[0]) + RspCreditW'(apply_valid[1]);
-  assign rsp_credit_send = (rsp_credit_pending > RspCreditW'(2)) ? RspCreditW'(2) : rsp_credit_pending;
-  assign data_credit_send = (data_credit_pending != '0);
+  assign rsp_credit_free  = rsp_credit_pending + RspCreditW'(apply_valid[0]) + RspCreditW'(apply_valid[1]);
+  assign rsp_credit_send  = (rsp_credit_free > RspCreditW'(2)) ? RspCreditW'(2) : rsp_credit_free;
+  assign data_credit_free = data_credit_pending + DataCreditW'(data_apply_valid);
+  assign data_credit_send = (data_credit_free != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -325,9 +328,9 @@ module iny_h2d_in
       data_credit_pending <= DataCreditW'(H2dDataDepth) - DataCreditW'(data_check_valid);
       h2d_data_credit_return <= 1'b0;
     end else begin
-      rsp_credit_pending     <= rsp_credit_pending - rsp_credit_send + rsp_freed;
+      rsp_credit_pending     <= rsp_credit_free - rsp_credit_send;
       h2d_rsp_credit_return  <= rsp_credit_send[1:0];
-      data_credit_pending    <= data_credit_pending - DataCreditW'(data_credit_send) + DataCreditW'(data_apply_valid);
+      data_credit_pending    <= data_credit_free - DataCreditW'(data_credit_send);
       h2d_data_credit_return <= data_credit_send;
     end
   end

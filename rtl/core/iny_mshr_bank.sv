@@ -1,4 +1,4 @@
-// Read trackers of one bank with their line CAM, request queue, fill buffer and install queue.
+// Read trackers of one bank with their line CAM, request queue, fill buffer and install pick.
 module iny_mshr_bank
   import iny_pkg::*;
 #(
@@ -59,7 +59,6 @@ module iny_mshr_bank
 );
 
   localparam int unsigned NumTrk = RdTrkPerBank;
-  localparam int unsigned InstallQueueDepth = 2;
   localparam int unsigned NumFillCopies = 2;
 
   // Install payload kept in a register file. The line is a second copy of the CAM entry, read
@@ -104,6 +103,15 @@ module iny_mshr_bank
   logic                    install_pick;
   rd_trk_t                 install_pick_idx;
   rd_trk_t                 free_idx;  // tracker taken by the next allocation
+  logic       [NumTrk-1:0] go_applied;
+  logic       [NumTrk-1:0] data_applied;
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      go_applied[i] = (rsp_valid[0] && (rsp_idx[0] == rd_trk_t'(i))) || (rsp_valid[1] && (rsp_idx[1] == rd_trk_t'(i)));
+      data_applied[i] = data_valid && (data_idx == rd_trk_t'(i));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,10 +138,8 @@ module iny_mshr_bank
           data_q[i]   <= 1'b0;
           queued_q[i] <= 1'b0;
         end else begin
-          if ((rsp_valid[0] && (rsp_idx[0] == rd_trk_t'(i))) || (rsp_valid[1] && (rsp_idx[1] == rd_trk_t'(i)))) begin
-            go_q[i] <= 1'b1;
-          end
-          if (data_valid && (data_idx == rd_trk_t'(i))) data_q[i] <= 1'b1;
+          if (go_applied[i]) go_q[i] <= 1'b1;
+          if (data_applied[i]) data_q[i] <= 1'b1;
           if (install_pick && (install_pick_idx == rd_trk_t'(i))) queued_q[i] <= 1'b1;
         end
       end
@@ -251,9 +257,13 @@ module iny_mshr_bank
   );
 
   // D2H REQUEST QUEUE
+  // An allocation goes straight to the output register when the queue is empty and the register
+  // is free or drains this cycle, so allocation order is kept.
   req_entry_t                        req_push_entry;
   req_entry_t                        req_head;
   logic                              req_not_empty;
+  logic                              req_push;
+  logic                              req_bypass;
   logic                              req_load;
   logic                              req_queue_full;
   logic       [$clog2(NumTrk+1)-1:0] req_count;
@@ -264,7 +274,7 @@ module iny_mshr_bank
   ) u_req_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (alloc_valid),
+      .push     (req_push),
       .push_data(req_push_entry),
       .pop      (req_load),
       .head     (req_head),
@@ -275,11 +285,13 @@ module iny_mshr_bank
 
   assign req_push_entry = '{opcode: alloc.opcode, idx: free_idx};
   assign req_load = req_not_empty && (!req_valid || req_ready);
+  assign req_bypass = alloc_valid && !req_not_empty && (!req_valid || req_ready);
+  assign req_push = alloc_valid && !req_bypass;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
-    end else if (req_load) begin
+    end else if (req_load || req_bypass) begin
       req_valid <= 1'b1;
     end else if (req_ready) begin
       req_valid <= 1'b0;
@@ -291,20 +303,22 @@ module iny_mshr_bank
       req.opcode <= req_head.opcode;
       req.cqid   <= rd_cqid(bank_t'(Bank), req_head.idx);
       req.line   <= line_q[req_head.idx];
+    end else if (req_bypass) begin
+      req.opcode <= alloc.opcode;
+      req.cqid   <= rd_cqid(bank_t'(Bank), free_idx);
+      req.line   <= alloc.line;
     end
   end
 
   // INSTALL PICK
-  logic    [                     NumTrk-1:0] install_ready_trk;
-  logic    [                     NumTrk-1:0] install_grant;
-  rd_trk_t                                   queue_head;
-  logic                                      queue_not_empty;
-  logic                                      queue_full;
-  logic    [$clog2(InstallQueueDepth+1)-1:0] queue_count;
-  logic                                      read_fire;
+  // A tracker may be picked in the cycle its last GO or data is applied. The pick reads the
+  // register file at once and is made only when the read stage is free or drains this cycle.
+  logic [NumTrk-1:0] install_ready_trk;
+  logic [NumTrk-1:0] install_grant;
+  logic              read_free;
 
-  assign install_ready_trk = busy_q & go_q & (data_q | no_data_q) & ~queued_q;
-  assign install_pick = (install_ready_trk != '0) && !queue_full;
+  assign install_ready_trk = busy_q & (go_q | go_applied) & (data_q | data_applied | no_data_q) & ~queued_q;
+  assign install_pick = (install_ready_trk != '0) && read_free;
   assign install_pick_idx = encode_onehot(install_grant);
 
   iny_rr_arb #(
@@ -317,47 +331,30 @@ module iny_mshr_bank
       .grant  (install_grant)
   );
 
-  iny_fifo #(
-      .Depth(InstallQueueDepth),
-      .Width($bits(rd_trk_t))
-  ) u_install_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (install_pick),
-      .push_data(install_pick_idx),
-      .pop      (read_fire),
-      .head     (queue_head),
-      .not_empty(queue_not_empty),
-      .full     (queue_full),
-      .count    (queue_count)
-  );
-
-  // INSTALL FIELD READ
-  // The register file output is captured when the output stage stalls, so a read is never repeated.
+  // INSTALL READ STAGE
+  // The register file output is captured when the install waits in S0, so a read is never repeated.
   logic        read_valid;
   logic        read_held;
   rd_trk_t     read_idx;
   trk_fields_t read_hold;
   trk_fields_t read_fields;
-  logic        read_to_out;
-  logic        out_valid;
-  logic        out_has_err;
-  logic        out_taken;
+  logic        read_poison;
+  logic        read_has_err;
+  logic        install_taken;
 
-  assign read_to_out   = read_valid && (!out_valid || out_taken);
-  assign read_fire     = queue_not_empty && (!read_valid || read_to_out);
-  assign fields_rd_en  = read_fire;
-  assign fields_rd_idx = queue_head;
+  assign read_free     = !read_valid || install_taken;
+  assign fields_rd_en  = install_pick;
+  assign fields_rd_idx = install_pick_idx;
   assign read_fields   = read_held ? read_hold : rf_rd_fields;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
       read_held  <= 1'b0;
-    end else if (read_fire) begin
+    end else if (install_pick) begin
       read_valid <= 1'b1;
       read_held  <= 1'b0;
-    end else if (read_to_out) begin
+    end else if (install_taken) begin
       read_valid <= 1'b0;
       read_held  <= 1'b0;
     end else if (read_valid) begin
@@ -366,35 +363,21 @@ module iny_mshr_bank
   end
 
   always_ff @(posedge clk) begin
-    if (read_fire) read_idx <= queue_head;
-    if (read_valid && !read_to_out && !read_held) read_hold <= rf_rd_fields;
+    if (install_pick) read_idx <= install_pick_idx;
+    if (read_valid && !install_taken && !read_held) read_hold <= rf_rd_fields;
   end
 
   // INSTALL OUTPUT
-  install_t out_install;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid   <= 1'b0;
-      out_has_err <= 1'b0;
-    end else if (read_to_out) begin
-      out_valid   <= 1'b1;
-      out_has_err <= (go_state_q[read_idx] == GO_ERR) || poison_q[read_idx];
-    end else if (out_taken) begin
-      out_valid   <= 1'b0;
-      out_has_err <= 1'b0;
-    end
-  end
-
   // Poison is only meaningful when data was expected.
-  always_ff @(posedge clk) begin
-    if (read_to_out) begin
-      out_install <= '{
+  assign read_poison = poison_q[read_idx] && !no_data_q[read_idx];
+  assign read_has_err = (go_state_q[read_idx] == GO_ERR) || read_poison;
+
+  assign install = '{
           rd_trk: read_idx,
           line: read_fields.line,
           way: read_fields.way,
           go_state: go_state_q[read_idx],
-          poison: poison_q[read_idx] && !no_data_q[read_idx],
+          poison: read_poison,
           orphan: 1'b0,
           kind: read_fields.kind,
           full: read_fields.full,
@@ -403,13 +386,10 @@ module iny_mshr_bank
           wbuf_idx: read_fields.wbuf_idx,
           burst: read_fields.burst
       };
-    end
-  end
 
   // An install that carries an error waits until the error slot is free, so no event is lost.
-  assign install_valid = out_valid && (!out_has_err || !err_valid);
-  assign install       = out_install;
-  assign out_taken     = install_valid && install_ready;
+  assign install_valid = read_valid && (!read_has_err || !err_valid);
+  assign install_taken = install_valid && install_ready;
 
   // ERROR SLOT
   logic       err_go_pending;
@@ -421,9 +401,9 @@ module iny_mshr_bank
     if (!rst_n) begin
       err_go_pending     <= 1'b0;
       err_poison_pending <= 1'b0;
-    end else if (out_taken && out_has_err) begin
-      err_go_pending     <= (out_install.go_state == GO_ERR);
-      err_poison_pending <= out_install.poison;
+    end else if (install_taken && read_has_err) begin
+      err_go_pending     <= (install.go_state == GO_ERR);
+      err_poison_pending <= install.poison;
     end else if (err_taken) begin
       if (err_go_pending) begin
         err_go_pending <= 1'b0;
@@ -434,9 +414,9 @@ module iny_mshr_bank
   end
 
   always_ff @(posedge clk) begin
-    if (out_taken && out_has_err) begin
-      err_cqid <= rd_cqid(bank_t'(Bank), out_install.rd_trk);
-      err_line <= out_install.line;
+    if (install_taken && read_has_err) begin
+      err_cqid <= rd_cqid(bank_t'(Bank), read_idx);
+      err_line <= read_fields.line;
     end
   end
 
