@@ -422,8 +422,12 @@ void snoop_outcomes(const LineState &state, uint32_t snoop, const LineContext &c
   if (state.busy && !is_read_request(state.opcode)) {
     LineState after = state;
     if (state.opcode == DirtyEvict) {
-      after.data_left = Tri::Yes;
-      add(RspIFwdM, after);
+      // data that already left for an earlier snoop is not forwarded again (interface, Snoops)
+      if (state.data_left != Tri::No) add(RspIHitI, state);
+      if (state.data_left != Tri::Yes) {
+        after.data_left = Tri::Yes;
+        add(RspIFwdM, after);
+      }
     } else if (state.opcode == CleanEvict || state.opcode == CleanEvictNoData) {
       add(RspIHitSE, after);
     } else {

@@ -202,6 +202,19 @@ std::vector<Case> legal_cases() {
                      t.flush_all();
                    }});
 
+  cases.push_back({"second snoop after the DirtyEvict data left, RspIHitI, Bogus 1", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(2));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.data(11, X, pattern(2));
+                     t.snoop(h2d_req::SnpInv, 13, X);
+                     t.rsp(d2h_rsp::RspIHitI, 13);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(2), kAll, true);
+                     t.flush_all();
+                   }});
+
   cases.push_back({"pull committed before the snoop, RspIHitI, Bogus 0", nullptr, [](Bench &t) {
                      dirty_line(t, X, pattern(3));
                      t.req(d2h_req::DirtyEvict, kW0, X);
@@ -715,6 +728,23 @@ std::vector<Case> legal_cases() {
     cases.push_back(drop);
   }
 
+  cases.push_back({"SnpInv forwards the poisoned data of an issued DirtyEvict", nullptr,
+                   [](Bench &t) {
+                     const uint32_t cqid = read_cqid(X, 0);
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, cqid, X);
+                     t.hdata(cqid, t.host(X), true);
+                     t.go(cqid, go_state::M);
+                     t.r(0, 1, t.host(X), axi_resp::SLVERR);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.snoop(h2d_req::SnpInv, 21, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 21);
+                     t.data(21, X, t.host(X), kAll, false, true);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 22);
+                     t.data(22, X, t.host(X), kAll, true, true);
+                     t.flush_all();
+                   }});
+
   cases.push_back({"full ownership write on a poisoned M line clears the poison before its B",
                    nullptr, [](Bench &t) {
                      const uint32_t cqid = read_cqid(X, 0);
@@ -785,6 +815,21 @@ std::vector<Case> legal_cases() {
 
 std::vector<Case> illegal_cases() {
   std::vector<Case> cases;
+  cases.push_back({"second snoop after the DirtyEvict data left forwards it again", "snoop answer not allowed",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(2));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.snoop(h2d_req::SnpInv, 11, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 11);
+                     t.data(11, X, pattern(2));
+                     t.snoop(h2d_req::SnpInv, 13, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 13);
+                     t.data(13, X, pattern(2));
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
+                     t.data(12, X, pattern(2), kAll, true);
+                     t.flush_all();
+                   }});
+
   const SbConfig evict_policy{false, 2, {0, 0, 0, 0}, 32};
 
   cases.push_back({"read returns data older than a completed write",

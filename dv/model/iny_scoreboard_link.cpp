@@ -468,6 +468,11 @@ void ScoreboardCore::h2d_req(const H2dReq &message) {
   snoop.opcode = message.opcode;
   snoop.accept = message.cycle;
   snoop.poison_at_accept = rec.state.poison;
+
+  // a pending DirtyEvict forwards its buffered data with its own poison (interface, Snoops)
+  if (rec.state.evict && rec.state.evict_poison != Tri::No) {
+    snoop.poison_at_accept = merge(snoop.poison_at_accept, rec.state.evict_poison);
+  }
   if (rec.snoops.empty()) {
     rec.base = rec.state;
     rec.log.clear();
