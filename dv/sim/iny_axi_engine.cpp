@@ -132,6 +132,7 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
       }
     }
     scoreboard_.r(beat);
+    if (on_r) on_r(beat);
     INY_TRACE("%llu p%d R id %d resp %u last %d\n", static_cast<unsigned long long>(cycle), port_, id,
               beat.resp, beat.last);
   }
@@ -152,6 +153,7 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
       --writes_in_flight_;
     }
     scoreboard_.b(beat);
+    if (on_b) on_b(beat);
     INY_TRACE("%llu p%d B id %d resp %u\n", static_cast<unsigned long long>(cycle), port_, id, beat.resp);
   }
 

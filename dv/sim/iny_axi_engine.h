@@ -10,6 +10,8 @@
 #include "iny_dut.h"
 
 class Scoreboard;
+struct AxiR;
+struct AxiB;
 
 struct WriteBeat {
   uint8_t data[kLineBytes];
@@ -74,6 +76,8 @@ class AxiEngine {
   Rng &rng() { return rng_; }
   EngineKnobs knobs;
   Refill refill;
+  std::function<void(const AxiR &)> on_r;  // every R beat, after the checks
+  std::function<void(const AxiB &)> on_b;
   EngineStats stats;
   bool stop_traffic = true;
 

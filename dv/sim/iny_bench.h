@@ -44,6 +44,7 @@ class Bench {
   void poll_status(uint64_t cycles);
   bool retrain_link(int low_cycles);
   uint32_t read_csr(uint32_t addr, bool *ok);
+  void note_recovery();
 
   // end of test
   void stop_traffic();
@@ -66,7 +67,6 @@ class Bench {
   void drive_all();
   bool busy() const;
   void check_reset_outputs(uint64_t cycle);
-  void note_recovery();
 
   bool reset_asserted_ = true;
   bool link_up_ = false;

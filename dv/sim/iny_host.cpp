@@ -155,6 +155,7 @@ void HostModel::link_lost(uint64_t cycle) {
   snoops_.clear();
   while (!timed_.empty()) timed_.pop();
   blocked_.clear();
+  held_.clear();
   sweep_.clear();
   recent_.clear();
   recent_next_ = 0;
@@ -238,7 +239,38 @@ void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint6
     ++stats.reads;
   else
     ++stats.writes;
-  schedule(cycle + latency(!r.read), cqid, r.read ? EV_READ : EV_WRITE);
+  if (knobs.hold_answers)
+    held_.push_back({cqid, r.gen});
+  else
+    schedule(cycle + latency(!r.read), cqid, r.read ? EV_READ : EV_WRITE);
+}
+
+// DIRECTED CONTROL
+void HostModel::release_answers(uint64_t at) {
+  for (const auto &held : held_) {
+    const Request &r = requests_[held.first];
+    if (r.busy && r.gen == held.second) timed_.push({at, held.first, held.second, r.read ? EV_READ : EV_WRITE});
+  }
+  held_.clear();
+}
+
+bool HostModel::release_answer(uint64_t line_addr, uint64_t at) {
+  for (auto it = held_.begin(); it != held_.end(); ++it) {
+    const Request &r = requests_[it->first];
+    if (!r.busy || r.gen != it->second || r.line != line_addr) continue;
+    timed_.push({at, it->first, it->second, r.read ? EV_READ : EV_WRITE});
+    held_.erase(it);
+    return true;
+  }
+  return false;
+}
+
+void HostModel::note(uint64_t cycle, Link channel, uint32_t opcode, uint32_t id, uint64_t line_addr,
+                     bool bogus, const uint8_t *data) {
+  if (!record) return;
+  LinkEvent e{cycle, channel, opcode, id, line_addr, bogus, {}};
+  if (data) memcpy(e.data, data, kLineBytes);
+  events.push_back(e);
 }
 
 // ANSWERS
@@ -276,15 +308,20 @@ bool HostModel::answer_read(uint32_t cqid, uint64_t cycle) {
   if (r.poison) ++stats.poison;
   r.remaining = data ? 2 : 1;
   r.answered = true;
-  schedule(cycle + rng_.below(knobs.data_jitter + 1), cqid, EV_GO);
-  if (data) schedule(cycle + rng_.below(knobs.data_jitter + 1), cqid, EV_DATA);
+  const uint64_t go_at = cycle + (knobs.go_delay >= 0 ? knobs.go_delay : rng_.below(knobs.data_jitter + 1));
+  schedule(go_at, cqid, EV_GO);
+  if (data) {
+    const uint64_t data_at =
+        cycle + (knobs.data_delay >= 0 ? knobs.data_delay : rng_.below(knobs.data_jitter + 1));
+    schedule(data_at, cqid, EV_DATA);
+  }
   return true;
 }
 
 bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
   Request &r = requests_[cqid];
   LineInfo &li = info(r.line);
-  if (li.pull || li.snoop) return false;
+  if (li.pull || (li.snoop && !(knobs.pull_behind_snoop && is_evict(r.op)))) return false;
 
   const bool err = rng_.chance(knobs.wr_err);
   r.answered = true;
@@ -668,6 +705,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       if (msg.opcode == iny::h2d_rsp::GO) ++stats.go_states[msg.go_state & 7];
       INY_TRACE("%llu h2d_rsp%d op %u cqid %u go %u uqid %u\n", static_cast<unsigned long long>(cycle),
                 lane, msg.opcode, msg.cqid, msg.go_state, msg.uqid);
+      note(cycle, Link::H2dRsp, msg.opcode, msg.cqid, requests_[msg.cqid].line);
       on_h2d_rsp(msg, cycle);
     }
     rsp_shown_ = 0;
@@ -691,6 +729,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
               msg.poison);
     if (cycle >= window_start && cycle < window_end) ++window_h2d;
     Request &r = requests_[msg.cqid];
+    note(cycle, Link::H2dData, 0, msg.cqid, r.line, false, msg.data);
     if (r.busy && r.gen == msg.gen) r.data_done = true;
     message_done(msg.cqid, msg.gen, cycle);
   }
@@ -708,6 +747,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     s.clear = !line_fill_pending(msg.line);
     H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
     scoreboard_.h2d_req(rec);
+    note(cycle, Link::H2dReq, msg.op, msg.uqid, msg.line);
     INY_TRACE("%llu h2d_req op %u uqid %u line 0x%llx fill_pending %d\n",
               static_cast<unsigned long long>(cycle), msg.op, msg.uqid,
               static_cast<unsigned long long>(msg.line), !s.clear);
@@ -809,6 +849,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       ++stats.d2h_req_ops[rec.opcode & 15];
       INY_TRACE("%llu d2h_req%d %s cqid %u line 0x%llx\n", static_cast<unsigned long long>(cycle), lane,
                 req_name(rec.opcode), rec.cqid, static_cast<unsigned long long>(rec.line));
+      note(cycle, Link::D2hReq, rec.opcode, rec.cqid, rec.line);
       on_d2h_req(*p.opcode, *p.cqid, *p.addr, cycle);
       req_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
     }
@@ -829,6 +870,10 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     scoreboard_.d2h_rsp(rec);
     INY_TRACE("%llu d2h_rsp op %u uqid %u\n", static_cast<unsigned long long>(cycle), rec.opcode,
               rec.uqid);
+    {
+      auto snp = snoops_.find(rec.uqid);
+      note(cycle, Link::D2hRsp, rec.opcode, rec.uqid, snp == snoops_.end() ? 0 : snp->second.line);
+    }
     on_d2h_rsp(t.d2h_rsp_opcode, t.d2h_rsp_uqid, cycle);
     rsp_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
   }
@@ -858,6 +903,13 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
               static_cast<unsigned long long>(rec.byte_en), rec.bogus, rec.poison, rec.data[0],
               rec.data[1], rec.data[2], rec.data[3]);
     if (cycle >= window_start && cycle < window_end) ++window_d2h;
+    if (record) {
+      auto pull = pulls_.find(rec.uqid);
+      auto snp = snoops_.find(rec.uqid);
+      const bool snoop_data = pull == pulls_.end() && snp != snoops_.end();
+      const uint64_t owner = pull != pulls_.end() ? pull->second.line : (snoop_data ? snp->second.line : 0);
+      note(cycle, Link::D2hData, snoop_data, rec.uqid, owner, rec.bogus, rec.data);
+    }
     on_d2h_data(rec.uqid, rec.data, rec.byte_en, rec.bogus, rec.poison, cycle);
     data_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
   }
@@ -907,7 +959,7 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
   sweep_step();
 
   // H2D Rsp, two lanes under one ready
-  if (!rsp_shown_ && !rsp_q_.empty() && h2d_rsp_credits_ > 0 &&
+  if (!rsp_shown_ && !rsp_q_.empty() && h2d_rsp_credits_ > 0 && cycle >= rsp_hold_until_ &&
       !rng_.chance(knobs.h2d_rsp_stall)) {
     rsp_shown_ = 1;
     if (rsp_q_.size() > 1 && h2d_rsp_credits_ > 1 && rng_.chance(knobs.rsp_two_lanes))
@@ -960,7 +1012,7 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
   std::sort(req_return_.begin(), req_return_.end());
   std::sort(rsp_return_.begin(), rsp_return_.end());
   std::sort(data_return_.begin(), data_return_.end());
-  t.d2h_req_credit_return = due(req_return_, 2);
+  t.d2h_req_credit_return = knobs.hold_req_credits ? 0 : due(req_return_, 2);
   t.d2h_rsp_credit_return = due(rsp_return_, 1);
   t.d2h_data_credit_return = due(data_return_, 1);
 }

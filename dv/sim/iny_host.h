@@ -54,6 +54,26 @@ struct HostKnobs {
   double h2d_rsp_stall = 0.0;
   double h2d_data_stall = 0.0;
   double rsp_two_lanes = 0.8;
+
+  // directed control
+  bool hold_answers = false;      // new requests wait for release_answers()
+  bool hold_req_credits = false;  // D2H Req credits owed to the block stay with the host
+  int go_delay = -1;              // fixed cycles from the answer to the GO, negative draws the jitter
+  int data_delay = -1;            // same for the H2D Data
+  bool pull_behind_snoop = false; // answer an evict while a snoop of its line is still open
+};
+
+// Link messages kept for directed checks when HostModel::record is set.
+enum class Link : uint8_t { D2hReq, D2hRsp, D2hData, H2dReq, H2dRsp, H2dData };
+
+struct LinkEvent {
+  uint64_t cycle;
+  Link channel;
+  uint32_t opcode;                // D2H Data: 1 for snoop data, 0 for pull data
+  uint32_t id;                    // CQID or UQID
+  uint64_t line;
+  bool bogus;
+  uint8_t data[kLineBytes];
 };
 
 struct HostStats {
@@ -91,6 +111,16 @@ class HostModel {
   void snoop_all_held();                // SnpInv every line the snoop filter holds
   bool snoop(uint64_t line, uint32_t opcode, bool behind_pull = false);
   void check_drained(uint64_t cycle);
+
+  // directed control
+  void release_answers(uint64_t at);
+  bool release_answer(uint64_t line, uint64_t at);  // the held request of one line
+  int held_answers() const { return static_cast<int>(held_.size()); }
+  int d2h_req_credits() const { return d2h_req_credits_; }
+  int credits_owed_to_block() const { return static_cast<int>(req_return_.size()); }
+  void hold_h2d_rsp(uint64_t until) { rsp_hold_until_ = until; }
+  std::vector<LinkEvent> events;
+  bool record = false;
   void print_state(FILE *out) const;
 
   HostKnobs knobs;
@@ -194,6 +224,8 @@ class HostModel {
   void on_h2d_rsp(const RspMsg &msg, uint64_t cycle);
   void finish_snoop(uint32_t uqid);
   void apply(uint64_t line, const uint8_t *data, uint64_t be);
+  void note(uint64_t cycle, Link channel, uint32_t opcode, uint32_t id, uint64_t line,
+            bool bogus = false, const uint8_t *data = nullptr);
 
   Dut &dut_;
   Scoreboard &scoreboard_;
@@ -221,6 +253,8 @@ class HostModel {
   uint32_t next_uqid_ = 1;
   std::priority_queue<Timed, std::vector<Timed>, std::greater<Timed>> timed_;
   std::deque<Timed> blocked_;
+  std::deque<std::pair<uint32_t, uint64_t>> held_;  // cqid, gen
+  uint64_t rsp_hold_until_ = 0;
   std::deque<uint64_t> sweep_;    // lines still to snoop at the end
   std::vector<std::pair<uint64_t, uint64_t>> recent_;  // line, cycle
   size_t recent_next_ = 0;

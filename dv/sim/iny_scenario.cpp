@@ -5,6 +5,7 @@
 #include <deque>
 #include <memory>
 
+#include "iny_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -458,6 +459,15 @@ bool body_reset_traffic(Context &ctx, Bench &b) {
   return !b.fatal();
 }
 
+// DIRECTED SCENARIOS
+void setup_directed_only(Context &, Bench &b) { setup_directed(b); }
+
+void configure_clean_evict(Context &, CsrSettings &csr) { csr.clean_policy = 2; }
+
+std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
+  return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
+}
+
 const std::vector<Scenario> &scenarios() {
   static const std::vector<Scenario> table = {
       {"stream_rd", "sequential full-line reads over a footprint larger than the cache", 60000, 0.0,
@@ -493,6 +503,20 @@ const std::vector<Scenario> &scenarios() {
        setup_evict_snoop_race, nullptr},
       {"wo_fence", "weak writes, then a descriptor on an ordered ID", 20000, 0.0,
        configure_wo_fence, setup_wo_fence, nullptr},
+      {"replay_admission", "one bank with every read tracker busy and its replay buffer full", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_replay_admission)},
+      {"tracker_retire_window", "DirtyEvict retiring while a read or SnpInv of its line is in flight", 0, 0.0,
+       nullptr, setup_directed_only, directed(body_tracker_retire_window)},
+      {"cancel_unissued_evict", "SnpInv of an evict held by D2H Req credits at zero", 0, 0.0,
+       configure_clean_evict, setup_directed_only, directed(body_cancel_unissued_evict)},
+      {"evict_issue_vs_snoop_cycle", "D2H Req credits returned -3 to +3 cycles around a SnpInv of the evict", 0,
+       0.0, configure_clean_evict, setup_directed_only, directed(body_evict_issue_vs_snoop_cycle)},
+      {"go_snoop_rsp_stalled", "GO-E for a RdOwn held three cycles with SnpInv behind it", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_go_snoop_rsp_stalled)},
+      {"link_down_slverr", "AXI accesses with link_up low after the sweep, then link-up", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_link_down_slverr)},
+      {"rmw_snoop_latency", "snoop latency beside partial ownership writes to M lines", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_rmw_snoop_latency)},
   };
   return table;
 }
