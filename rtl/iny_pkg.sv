@@ -249,6 +249,7 @@ package iny_pkg;
     rob_slot_t rob_slot;
     wbuf_idx_t wbuf_idx;
     burst_t burst;
+    logic no_allocate;  // read sent without a way, the install only forwards
   } rd_alloc_t;
 
   typedef struct packed {
@@ -258,6 +259,8 @@ package iny_pkg;
     go_state_e go_state;
     logic poison;
     logic orphan;  // timed out: install, answer nothing
+    logic aborted;  // link down: free the way, answer with an error
+    logic no_allocate;
     lop_kind_e kind;
     logic full;
     port_t port;

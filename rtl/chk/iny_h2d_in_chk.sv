@@ -118,7 +118,11 @@ module iny_h2d_in_chk
         apply_valid[lane] |-> (apply_rsp[lane].cqid == cqid_history[H2dRspApplyLatency-1]));
 
     a_apply_once :
-    assert property (@(posedge clk) disable iff (!rst_n) apply_valid[lane] |-> (apply_forward[lane] ^ rsp_drop[lane]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply_valid[lane] && link_active |-> (apply_forward[lane] ^ rsp_drop[lane]));
+
+    a_apply_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) !link_active |-> !apply_forward[lane] && !rsp_drop[lane]);
 
     a_apply_accepted :
     assert property (@(posedge clk) disable iff (!rst_n) (apply_forward[lane] || rsp_drop[lane]) |-> apply_valid[lane]);
@@ -126,7 +130,10 @@ module iny_h2d_in_chk
 
   a_data_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (h2d_data_valid && h2d_data_ready) |-> ##2 data_apply_valid && (data_forward ^ data_drop));
+      (h2d_data_valid && h2d_data_ready) |-> ##2 data_apply_valid && (!link_active || (data_forward ^ data_drop)));
+
+  a_data_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_active |-> !data_forward && !data_drop);
 
   a_data_out_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) (data_forward || data_drop) |-> data_apply_valid);

@@ -40,6 +40,9 @@ module iny_maint_chk
   a_open_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(ports_open) |-> &bank_swept);
 
+  a_open_after_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ports_open) |-> (trackers_idle == '1) && (clf_busy == '0));
+
   // WHOLE-CACHE FLUSH
   a_hold_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) flush_hold == flush_busy);

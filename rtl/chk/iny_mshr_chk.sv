@@ -4,6 +4,7 @@ module iny_mshr_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic abort,
 
     input logic [RdTrkPerBank-1:0] busy,
     input logic [RdTrkPerBank-1:0] go_received,
@@ -113,7 +114,7 @@ module iny_mshr_chk
 
   a_install_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      install_valid |-> go_received[install.rd_trk] &&
+      install_valid && !install.aborted |-> go_received[install.rd_trk] &&
       (data_received[install.rd_trk] || expect_no_data[install.rd_trk]));
 
   a_install_once :
@@ -133,11 +134,26 @@ module iny_mshr_chk
   // GO and data applied in the pick cycle count as received
   a_install_pick_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      install_pick |-> busy[install_pick_idx] && !queued[install_pick_idx] &&
+      install_pick && !abort |-> busy[install_pick_idx] && !queued[install_pick_idx] &&
       (go_received[install_pick_idx] || (rsp_valid[0] && (rsp_idx[0] == install_pick_idx)) ||
        (rsp_valid[1] && (rsp_idx[1] == install_pick_idx))) &&
       (data_received[install_pick_idx] || expect_no_data[install_pick_idx] ||
        (data_valid && (data_idx == install_pick_idx))));
+
+  a_abort_pick_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_pick && abort |-> busy[install_pick_idx] && !queued[install_pick_idx]);
+
+  // An aborted install is a GO-Err that logs nothing.
+  a_abort_as_go_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install.aborted |-> (install.go_state == GO_ERR) && !install.poison);
+
+  a_no_alloc_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !alloc_valid);
+
+  a_no_req_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort && $past(abort) |-> !req_valid);
 
   a_queued_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (queued & ~busy) == '0);
@@ -161,10 +177,11 @@ module iny_mshr_chk
       req_valid |-> allocated[req.cqid[RdTrkW-1:0]] && !req_sent[req.cqid[RdTrkW-1:0]]);
 
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(req));
+  assert property (@(posedge clk) disable iff (!rst_n || abort) req_valid && !req_ready |=> req_valid && $stable(req));
 
+  // Requests are discarded at link-down while their trackers wait for the abort.
   a_req_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(req_count) + int'(req_valid) == $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || abort) int'(req_count) + int'(req_valid) == $countones(
       allocated & ~req_sent
   ));
 
@@ -176,6 +193,7 @@ endmodule
 bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .abort           (abort),
     .busy            (busy_q),
     .go_received     (go_q),
     .data_received   (data_q),

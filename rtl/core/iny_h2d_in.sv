@@ -201,29 +201,34 @@ module iny_h2d_in
   end
 
   // RSP OUTPUTS
+  // Messages still in the pipeline at link-down are discarded, because their trackers are being
+  // aborted. The link cannot become active again within the two stages.
+  logic [NumLanes-1:0] apply_live;
   logic [NumLanes-1:0] rsp_drop;
   logic [NumLanes-1:0] apply_forward;
 
+  assign apply_live = apply_valid & {NumLanes{link_active_now}};
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_rsp_out
-    assign h2d_rt.rsp_valid[lane] = apply_valid[lane] && (apply_dest[lane] == DEST_RD);
+    assign h2d_rt.rsp_valid[lane] = apply_live[lane] && (apply_dest[lane] == DEST_RD);
     assign h2d_rt.rsp_bank[lane] = apply_rsp[lane].cqid[6+:BankW];
     assign h2d_rt.rsp_idx[lane] = apply_rsp[lane].cqid[RdTrkW-1:0];
     assign h2d_rt.rsp_go_state[lane] = apply_rsp[lane].go_state;
 
-    assign h2d_wt.rsp_valid[lane] = apply_valid[lane] && (apply_dest[lane] == DEST_WR);
+    assign h2d_wt.rsp_valid[lane] = apply_live[lane] && (apply_dest[lane] == DEST_WR);
     assign h2d_wt.rsp_idx[lane] = apply_rsp[lane].cqid[WrTrkW-1:0];
     assign h2d_wt.rsp_opcode[lane] = apply_rsp[lane].opcode;
     assign h2d_wt.rsp_go_state[lane] = apply_rsp[lane].go_state;
     assign h2d_wt.rsp_uqid[lane] = apply_rsp[lane].uqid;
 
-    assign h2d_maint.rsp_valid[lane] = apply_valid[lane] &&
+    assign h2d_maint.rsp_valid[lane] = apply_live[lane] &&
         ((apply_dest[lane] == DEST_CLF) || (apply_dest[lane] == DEST_CACHE_FLUSHED));
     assign h2d_maint.rsp_cache_flushed[lane] = (apply_dest[lane] == DEST_CACHE_FLUSHED);
     assign h2d_maint.rsp_idx[lane] = apply_rsp[lane].cqid[ClfTrkW-1:0];
     assign h2d_maint.rsp_go_state[lane] = apply_rsp[lane].go_state;
 
-    assign rsp_drop[lane] = apply_valid[lane] && (apply_dest[lane] == DEST_NONE);
-    assign apply_forward[lane] = apply_valid[lane] && (apply_dest[lane] != DEST_NONE);
+    assign rsp_drop[lane] = apply_live[lane] && (apply_dest[lane] == DEST_NONE);
+    assign apply_forward[lane] = apply_live[lane] && (apply_dest[lane] != DEST_NONE);
   end
 
   // DATA CHECK STAGE
@@ -286,13 +291,13 @@ module iny_h2d_in
     end
   end
 
-  assign data_forward       = data_apply_valid && data_apply_legal;
+  assign data_forward       = data_apply_valid && data_apply_legal && link_active_now;
   assign h2d_rt.data_valid  = data_forward;
   assign h2d_rt.data_bank   = data_apply_cqid[6+:BankW];
   assign h2d_rt.data_idx    = data_apply_cqid[RdTrkW-1:0];
   assign h2d_rt.data        = data_apply_data;
   assign h2d_rt.data_poison = data_apply_poison;
-  assign data_drop          = data_apply_valid && !data_apply_legal;
+  assign data_drop          = data_apply_valid && !data_apply_legal && link_active_now;
 
   // CREDITS
   // The check and apply stages are the input buffer. They hold at most four messages, below the

@@ -138,13 +138,20 @@ module iny_maint
   logic [NumBanks-1:0][SweepW-1:0] sweep_set;
   logic [NumBanks-1:0] bank_swept;
   logic sweep_done;
+  logic aborts_done;
+  logic recover_done;
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       bank_swept[bank] = sweep_set[bank][SetW];
     end
   end
-  assign sweep_done = &bank_swept;
+  assign sweep_done   = &bank_swept;
+
+  // Every read, write and CLFlush tracker is aborted while the link is down. The ports stay
+  // closed until the last one has retired, so no new operation meets an aborted line.
+  assign aborts_done  = (&maint.trackers_idle) && (maint.clf_busy == '0);
+  assign recover_done = sweep_done && aborts_done;
 
   // The recovery sweep takes the op lanes from a flush, which then ends on the link going down.
   logic [NumBanks-1:0] flush_op_valid;
@@ -183,7 +190,7 @@ module iny_maint
       unique case (recover_state)
         RECOVER_SWEEP: begin
           if (link_up && !link_up_q) link_edge_seen <= 1'b1;
-          if (sweep_done) begin
+          if (recover_done) begin
             recover_state <= (link_edge_seen || (link_up && !link_up_q)) ? RECOVER_ACTIVE : RECOVER_WAIT_LINK;
           end
         end

@@ -37,6 +37,7 @@ module iny_mshr
     ) u_bank (
         .clk           (clk),
         .rst_n         (rst_n),
+        .abort         (!csr.link_active),
         .lookup_valid  (rt.lookup_valid[b]),
         .lookup_line   (rt.lookup_line[b]),
         .match_valid   (rt.match_valid[b]),

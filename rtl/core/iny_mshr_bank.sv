@@ -6,6 +6,7 @@ module iny_mshr_bank
 ) (
     input logic clk,
     input logic rst_n,
+    input logic abort,  // link down: every busy tracker installs as an abort
 
     // same-line lookup
     input  logic       lookup_valid,
@@ -72,6 +73,7 @@ module iny_mshr_bank
     rob_slot_t  rob_slot;
     wbuf_idx_t  wbuf_idx;
     burst_t     burst;
+    logic       no_allocate;
   } trk_fields_t;
 
   typedef struct packed {
@@ -239,7 +241,8 @@ module iny_mshr_bank
           port: alloc.port,
           rob_slot: alloc.rob_slot,
           wbuf_idx: alloc.wbuf_idx,
-          burst: alloc.burst
+          burst: alloc.burst,
+          no_allocate: alloc.no_allocate
       };
 
   iny_rf_1r1w #(
@@ -258,7 +261,9 @@ module iny_mshr_bank
 
   // D2H REQUEST QUEUE
   // An allocation goes straight to the output register when the queue is empty and the register
-  // is free or drains this cycle, so allocation order is kept.
+  // is free or drains this cycle, so allocation order is kept. Requests not yet sent at link-down
+  // are discarded with their trackers.
+  logic                              req_rst_n;
   req_entry_t                        req_push_entry;
   req_entry_t                        req_head;
   logic                              req_not_empty;
@@ -273,7 +278,7 @@ module iny_mshr_bank
       .Width($bits(req_entry_t))
   ) u_req_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (req_rst_n),
       .push     (req_push),
       .push_data(req_push_entry),
       .pop      (req_load),
@@ -283,13 +288,14 @@ module iny_mshr_bank
       .count    (req_count)
   );
 
+  assign req_rst_n = rst_n && !abort;
   assign req_push_entry = '{opcode: alloc.opcode, idx: free_idx};
   assign req_load = req_not_empty && (!req_valid || req_ready);
   assign req_bypass = alloc_valid && !req_not_empty && (!req_valid || req_ready);
   assign req_push = alloc_valid && !req_bypass;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!req_rst_n) begin
       req_valid <= 1'b0;
     end else if (req_load || req_bypass) begin
       req_valid <= 1'b1;
@@ -313,11 +319,14 @@ module iny_mshr_bank
   // INSTALL PICK
   // A tracker may be picked in the cycle its last GO or data is applied. The pick reads the
   // register file at once and is made only when the read stage is free or drains this cycle.
+  // While the link is down every busy tracker is picked, one per cycle, whatever it has received.
   logic [NumTrk-1:0] install_ready_trk;
+  logic [NumTrk-1:0] install_complete;
   logic [NumTrk-1:0] install_grant;
   logic              read_free;
 
-  assign install_ready_trk = busy_q & (go_q | go_applied) & (data_q | data_applied | no_data_q) & ~queued_q;
+  assign install_complete = (go_q | go_applied) & (data_q | data_applied | no_data_q);
+  assign install_ready_trk = busy_q & (install_complete | {NumTrk{abort}}) & ~queued_q;
   assign install_pick = (install_ready_trk != '0) && read_free;
   assign install_pick_idx = encode_onehot(install_grant);
 
@@ -335,6 +344,7 @@ module iny_mshr_bank
   // The register file output is captured when the install waits in S0, so a read is never repeated.
   logic        read_valid;
   logic        read_held;
+  logic        read_abort;
   rd_trk_t     read_idx;
   trk_fields_t read_hold;
   trk_fields_t read_fields;
@@ -364,21 +374,28 @@ module iny_mshr_bank
 
   always_ff @(posedge clk) begin
     if (install_pick) read_idx <= install_pick_idx;
+    if (install_pick) read_abort <= abort;
     if (read_valid && !install_taken && !read_held) read_hold <= rf_rd_fields;
   end
 
   // INSTALL OUTPUT
-  // Poison is only meaningful when data was expected.
-  assign read_poison = poison_q[read_idx] && !no_data_q[read_idx];
-  assign read_has_err = (go_state_q[read_idx] == GO_ERR) || read_poison;
+  // Poison is only meaningful when data was expected. An abort carries GO-Err and logs nothing,
+  // because the GO state and poison flag of the tracker may never have been written.
+  go_state_e read_go_state;
+
+  assign read_go_state = read_abort ? GO_ERR : go_state_q[read_idx];
+  assign read_poison = poison_q[read_idx] && !no_data_q[read_idx] && !read_abort;
+  assign read_has_err = ((go_state_q[read_idx] == GO_ERR) || read_poison) && !read_abort;
 
   assign install = '{
           rd_trk: read_idx,
           line: read_fields.line,
           way: read_fields.way,
-          go_state: go_state_q[read_idx],
+          go_state: read_go_state,
           poison: read_poison,
           orphan: 1'b0,
+          aborted: read_abort,
+          no_allocate: read_fields.no_allocate,
           kind: read_fields.kind,
           full: read_fields.full,
           port: read_fields.port,
@@ -402,7 +419,7 @@ module iny_mshr_bank
       err_go_pending     <= 1'b0;
       err_poison_pending <= 1'b0;
     end else if (install_taken && read_has_err) begin
-      err_go_pending     <= (install.go_state == GO_ERR);
+      err_go_pending     <= (go_state_q[read_idx] == GO_ERR);
       err_poison_pending <= install.poison;
     end else if (err_taken) begin
       if (err_go_pending) begin

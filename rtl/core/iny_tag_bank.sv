@@ -313,6 +313,8 @@ module iny_tag_bank
     install_op.go_state = rt_install.go_state;
     install_op.poison = rt_install.poison;
     install_op.orphan = rt_install.orphan;
+    install_op.aborted = rt_install.aborted;
+    install_op.no_allocate = rt_install.no_allocate;
 
     snoop_op = '0;
     snoop_op.src = SRC_SNOOP;
@@ -558,28 +560,6 @@ module iny_tag_bank
     s3_flush_more <= s2_flush_more;
   end
 
-  // READ TRACKERS WITHOUT A WAY
-  // The read-tracker unit names its tracker only by raising busy the cycle after the allocation,
-  // so the flag of a read sent without a way is stored at that edge.
-  logic rt_alloc_no_way;
-  logic rt_no_way_pending;
-  logic [RdTrkPerBank-1:0] rt_busy_q;
-  logic [RdTrkPerBank-1:0] rt_no_way;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rt_no_way_pending <= 1'b0;
-      rt_busy_q <= '0;
-      rt_no_way <= '0;
-    end else begin
-      rt_no_way_pending <= rt_alloc_valid && rt_alloc_no_way;
-      rt_busy_q <= rt_busy;
-      for (int i = 0; i < RdTrkPerBank; i++) begin
-        if (rt_busy[i] && !rt_busy_q[i]) rt_no_way[i] <= rt_no_way_pending;
-      end
-    end
-  end
-
   // S3 DECISION
 
   logic wt_match_live;
@@ -637,7 +617,6 @@ module iny_tag_bank
       .wt_gnt            (wt_alloc_gnt),
       .wt_gnt_idx        (wt_alloc_idx),
       .clf_gnt           (clf_gnt),
-      .install_no_way    (rt_no_way[s3_op.rd_trk]),
       .ctrl              (ctrl),
       .link_active       (link_active),
       .alloc_enable      (s3_alloc_enable),
@@ -648,7 +627,6 @@ module iny_tag_bank
       .tag_write         (tag_write),
       .rt_alloc_valid    (rt_alloc_valid),
       .rt_alloc          (rt_alloc),
-      .rt_alloc_no_way   (rt_alloc_no_way),
       .rt_retire_valid   (rt_retire_valid),
       .rt_retire_idx     (rt_retire_idx),
       .wt_alloc_valid    (wt_alloc_valid),

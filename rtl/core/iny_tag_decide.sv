@@ -51,7 +51,6 @@ module iny_tag_decide
     input logic    wt_gnt,
     input wr_trk_t wt_gnt_idx,
     input logic    clf_gnt,
-    input logic    install_no_way,  // read tracker allocated without a way
 
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_ctrl_t ctrl,
@@ -69,7 +68,6 @@ module iny_tag_decide
     // trackers
     output logic      rt_alloc_valid,
     output rd_alloc_t rt_alloc,
-    output logic      rt_alloc_no_way,
     output logic      rt_retire_valid,
     output rd_trk_t   rt_retire_idx,
     output logic      wt_alloc_valid,
@@ -124,6 +122,7 @@ module iny_tag_decide
   line_addr_t flush_line;
   logic flush_leaves;
   logic flush_has_data;
+  logic install_abort;
 
   // line state and PLRU updates merged into one masked write
   logic way_write;
@@ -171,6 +170,8 @@ module iny_tag_decide
   assign flush_leaves = (flush_state == LINE_M) || (policy != CLEAN_SILENT);
   assign flush_has_data = (flush_state == LINE_M) || (policy == CLEAN_EVICT);
 
+  assign install_abort = op.aborted || !link_active;
+
   always_comb begin
     way_write = 1'b0;
     way_index = '0;
@@ -181,7 +182,6 @@ module iny_tag_decide
     tag_write = 1'b0;
     rt_alloc_valid = 1'b0;
     rt_alloc = '0;
-    rt_alloc_no_way = 1'b0;
     rt_retire_valid = 1'b0;
     rt_retire_idx = op.rd_trk;
     wt_alloc_valid = 1'b0;
@@ -231,6 +231,8 @@ module iny_tag_decide
           if (!link_active) begin
             // Link down: answer with an error and allocate nothing.
             ev_lookup = 1'b1;
+            ev_hit = hit;
+            ev_miss = !hit;
             if (op.kind == LOP_READ) begin
               dop_valid = 1'b1;
               dop.kind  = DOP_ERROR_PORT;
@@ -327,7 +329,7 @@ module iny_tag_decide
               ev_lookup = 1'b1;
               ev_miss = 1'b1;
               rt_alloc_valid = 1'b1;
-              rt_alloc_no_way = 1'b1;
+              rt_alloc.no_allocate = 1'b1;
               rt_alloc.opcode = D2H_RD_SHARED;
             end
 
@@ -455,11 +457,14 @@ module iny_tag_decide
         end
 
         // INSTALLS
+        // An aborted install frees its way and answers with an error. The fill buffer is not read,
+        // so a read returns zero data and an ownership write only releases its port line. An
+        // install that reaches S3 after link-down is aborted the same way.
         SRC_INSTALL: begin
-          way_write = !install_no_way;
+          way_write = !op.no_allocate;
           way_index = op.way;
           way_state = LINE_I;
-          if (!op.orphan && !install_no_way) begin
+          if (!op.orphan && !op.no_allocate && !install_abort) begin
             unique case (op.go_state)
               GO_M: way_state = LINE_M;
               GO_E: way_state = (op.kind == LOP_WR_OWN) ? LINE_M : LINE_E;
@@ -467,27 +472,36 @@ module iny_tag_decide
               default: way_state = LINE_I;
             endcase
           end
-          dop_valid = 1'b1;
-          dop.kind = DOP_INSTALL;
           dop.way = op.way;
           dop.rd_trk = op.rd_trk;
-          dop.poison = op.poison;
-          dop.write_array = (way_state != LINE_I);
-          dop.forward = (op.kind == LOP_READ) && !op.orphan;
-          dop.merge = (op.kind == LOP_WR_OWN);
-          dop.error = (op.go_state == GO_ERR);
+          if (install_abort) begin
+            dop_valid = (op.kind == LOP_WR_OWN) || !op.orphan;
+            dop.kind  = (op.kind == LOP_WR_OWN) ? DOP_RELEASE : DOP_ERROR_PORT;
+          end else begin
+            dop_valid = 1'b1;
+            dop.kind = DOP_INSTALL;
+            dop.poison = op.poison;
+            dop.write_array = (way_state != LINE_I);
+            dop.forward = (op.kind == LOP_READ) && !op.orphan;
+            dop.merge = (op.kind == LOP_WR_OWN);
+            dop.error = (op.go_state == GO_ERR);
+          end
           cmpl_valid = (op.kind == LOP_WR_OWN) && !op.orphan;
-          cmpl.error = (op.go_state != GO_M) && (op.go_state != GO_E);
+          cmpl.error = ((op.go_state != GO_M) && (op.go_state != GO_E)) || install_abort;
           cmpl.weak_write = 1'b0;
           rt_retire_valid = 1'b1;
         end
 
         // SNOOPS
+        // Snoops still in the bank at link-down are dropped without an answer or a state change.
         SRC_SNOOP: begin
           leave = LEAVE_DONE;
           snoop_valid = 1'b1;
 
-          if (wt_conflict) begin
+          if (!link_active) begin
+            snoop_valid = 1'b0;
+
+          end else if (wt_conflict) begin
             wt_snoop_valid = 1'b1;
             if (wt_is_evict && !wt_req_issued) begin
               wt_snoop_cancel = 1'b1;
@@ -501,7 +515,7 @@ module iny_tag_decide
             end
             if (wt_snoop_take_data) snoop_result.source = SNP_SRC_WRITE_TRACKER;
 
-          end else if (rt_conflict && rt_go_received && link_active) begin
+          end else if (rt_conflict && rt_go_received) begin
             // GO seen but the install is still to come: answer after it.
             snoop_valid = 1'b0;
             leave = LEAVE_PARK;

@@ -49,6 +49,8 @@ package iny_tag_pkg;
     go_state_e go_state;
     logic poison;
     logic orphan;
+    logic aborted;
+    logic no_allocate;
     mop_kind_e mop;
   } bank_op_t;
 
