@@ -20,7 +20,7 @@ module iny_snp_chk
     input logic                          rsp_valid,
     input d2h_rsp_t                      rsp,
     input logic                          rsp_ready,
-    input snp_trk_t                      rsp_idx,
+    input logic          [NumSnpTrk-1:0] rsp_grant,
     input logic                          snp_data_valid,
     input d2h_data_t                     snp_data,
     input logic                          snp_data_ready
@@ -54,7 +54,7 @@ module iny_snp_chk
       answered    <= '0;
       outstanding <= '0;
     end else begin
-      if (rsp_valid && rsp_ready) answered[rsp_idx] <= 1'b1;
+      if (rsp_valid && rsp_ready) answered <= answered | rsp_grant;
       if (accept_legal) answered[free_idx] <= 1'b0;
       outstanding <= outstanding + CreditW'(h2d_req_credit_return) - CreditW'(h2d_req_valid && h2d_req_ready);
     end
@@ -70,7 +70,11 @@ module iny_snp_chk
 
   // ANSWERS
   a_answer_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (rsp_valid && rsp_ready) |-> !answered[rsp_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   (rsp_valid && rsp_ready) |-> ((answered & rsp_grant) == '0));
+
+  a_rsp_one_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) rsp_valid |-> $onehot(rsp_grant));
 
   a_free_after_answer :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) (retire & ~answered) == '0);
@@ -136,7 +140,7 @@ bind iny_snp iny_snp_chk u_snp_chk (
     .rsp_valid            (d2h.rsp_valid),
     .rsp                  (d2h.rsp),
     .rsp_ready            (d2h.rsp_ready),
-    .rsp_idx              (rsp_idx_q),
+    .rsp_grant            (rsp_gnt),
     .snp_data_valid       (d2h.snp_data_valid),
     .snp_data             (d2h.snp_data),
     .snp_data_ready       (d2h.snp_data_ready)

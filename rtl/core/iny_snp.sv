@@ -53,16 +53,16 @@ module iny_snp
 
   // TRACKER STATE
   trk_vec_t    busy;
-  trk_vec_t    rsp_pending;  // result in, response not yet loaded for D2H
-  trk_vec_t    rsp_done;  // response transferred
+  trk_vec_t    rsp_pending;  // result in, response not yet taken
+  trk_vec_t    rsp_done;  // response taken by the D2H Rsp stage
   trk_vec_t    data_wait;  // array data owed on D2H Data
   trk_vec_t    has_data;  // array data in the buffer
   trk_vec_t    data_read;  // array data read towards D2H Data
   trk_vec_t    poison;
-  h2d_req_op_e opcode                                                     [NumSnpTrk];
-  line_addr_t  line                                                       [NumSnpTrk];
-  uqid_t       uqid                                                       [NumSnpTrk];
-  d2h_rsp_op_e rsp_op                                                     [NumSnpTrk];
+  h2d_req_op_e opcode                                            [NumSnpTrk];
+  line_addr_t  line                                              [NumSnpTrk];
+  uqid_t       uqid                                              [NumSnpTrk];
+  d2h_rsp_op_e rsp_op                                            [NumSnpTrk];
 
   logic        link_active;
   logic        fifo_rst_n;
@@ -73,7 +73,6 @@ module iny_snp
   logic        accept_legal;
   trk_vec_t    retire;
   trk_vec_t    rsp_load;
-  trk_vec_t    rsp_xfer;
   trk_vec_t    data_load;
   trk_vec_t    data_xfer;
 
@@ -167,49 +166,56 @@ module iny_snp
   end
 
   // RESPONSE OUTPUT
-  trk_vec_t rsp_gnt;
-  logic     rsp_any;
-  logic     rsp_load_any;
-  snp_trk_t rsp_gnt_idx;
-  snp_trk_t rsp_idx_q;
+  // The pick feeds the D2H Rsp output stage directly. A pick that is not taken is held, so the offer stays stable
+  // while later results arrive.
+  trk_vec_t                           rsp_request;
+  trk_vec_t                           rsp_gnt;
+  trk_vec_t                           rsp_hold;
+  logic                               rsp_holding;
+  logic                               rsp_take;
+  logic     [$bits(d2h_rsp_op_e)-1:0] rsp_opcode;
+  uqid_t                              rsp_uqid;
 
-  assign rsp_any = (rsp_pending != '0);
-  assign rsp_load_any = link_active && rsp_any && (!d2h.rsp_valid || d2h.rsp_ready);
-  assign rsp_gnt_idx = onehot_index(rsp_gnt);
-  assign rsp_load = rsp_load_any ? rsp_gnt : '0;
+  assign rsp_request = rsp_holding ? rsp_hold : rsp_pending;
+  assign rsp_take = d2h.rsp_valid && d2h.rsp_ready;
+  assign rsp_load = rsp_take ? rsp_gnt : '0;
 
   iny_rr_arb #(
       .Width(NumSnpTrk)
   ) u_rsp_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(rsp_pending),
-      .advance(rsp_load_any),
+      .request(rsp_request),
+      .advance(rsp_take),
       .grant  (rsp_gnt)
   );
 
   always_ff @(posedge clk) begin
     if (!fifo_rst_n) begin
-      d2h.rsp_valid <= 1'b0;
-    end else if (rsp_load_any) begin
-      d2h.rsp_valid <= 1'b1;
-    end else if (d2h.rsp_ready) begin
-      d2h.rsp_valid <= 1'b0;
+      rsp_holding <= 1'b0;
+      rsp_hold    <= '0;
+    end else begin
+      rsp_holding <= d2h.rsp_valid && !d2h.rsp_ready;
+      rsp_hold    <= rsp_gnt;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rsp_load_any) begin
-      d2h.rsp.opcode <= rsp_op[rsp_gnt_idx];
-      d2h.rsp.uqid   <= uqid[rsp_gnt_idx];
-      rsp_idx_q      <= rsp_gnt_idx;
-    end
-  end
-
+  // One-hot select
   always_comb begin
-    rsp_xfer = '0;
-    if (d2h.rsp_valid && d2h.rsp_ready) rsp_xfer[rsp_idx_q] = 1'b1;
+    rsp_opcode = '0;
+    rsp_uqid   = '0;
+    for (int i = 0; i < NumSnpTrk; i++) begin
+      if (rsp_gnt[i]) begin
+        rsp_opcode = rsp_opcode | rsp_op[i];
+        rsp_uqid   = rsp_uqid | uqid[i];
+      end
+    end
   end
+
+  assign d2h.rsp.opcode = d2h_rsp_op_e'(rsp_opcode);
+  assign d2h.rsp.uqid   = rsp_uqid;
+
+  assign d2h.rsp_valid  = link_active && (rsp_pending != '0);
 
   // SNOOP DATA
   // Buffer writes from the data banks cannot wait, so a read goes only in a cycle without one.
@@ -340,7 +346,7 @@ module iny_snp
     end else begin
       busy        <= (busy & ~retire) | (accept_legal ? trk_vec_t'(1) << free_idx : '0);
       rsp_pending <= (rsp_pending & ~rsp_load) | result_in;
-      rsp_done    <= (rsp_done & ~retire) | rsp_xfer;
+      rsp_done    <= (rsp_done & ~retire) | rsp_load;
       data_wait   <= (data_wait & ~data_xfer) | (result_in & result_array);
       has_data    <= (has_data & ~retire) | (buf_write ? trk_vec_t'(1) << snpbuf.idx : '0);
       data_read   <= (data_read & ~retire) | data_load;
