@@ -144,6 +144,10 @@ when that tracker retires. A newer operation to a line with parked operations pa
 CAM, and they wake in order. Operations that wait only for a write tracker may hold at most eight entries, so reads
 that need none keep moving. A replayed operation keeps its entry until it leaves S3.
 
+Snoops that wait for an install park in the same buffer, so two entries are kept for them. AXI operations are
+admitted only while the free entries outnumber the new AXI operations in S1 to S3 plus those two, so AXI operations
+hold at most 14 entries. A snoop is admitted while the free entries outnumber the new operations in flight.
+
 Trackers and CQIDs
 ------------------
 

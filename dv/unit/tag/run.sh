@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# Builds the tag-pipeline unit testbench and runs every test with its fixed seed.
+set -u
+cd "$(dirname "$0")/../../.."
+
+obj=obj/unit_tag
+bin=$obj/Vtb_iny_tag
+limit=${TAG_TEST_TIMEOUT:-900}
+
+tests=(
+  "r1_replay_full 11"
+  "r2_retire_window_read_s1 21"
+  "r2_retire_window_read_s2 22"
+  "r2_retire_window_read_s3 23"
+  "r2_retire_window_snoop_s1 31"
+  "r2_retire_window_snoop_s2 32"
+  "r2_retire_window_snoop_s3 33"
+  "set_hazard_one_set 41"
+  "snoop_rows 51"
+  "hit_under_miss 61"
+)
+
+passed=0
+failed=0
+known_failed=0
+mkdir -p "$obj"
+
+# KNOWN FAILURES
+# A listed test that fails is reported with its reason and does not fail the suite.
+declare -A known
+if [ -f dv/unit/tag/known_failures.txt ]; then
+  while read -r name rest; do
+    [ -z "$name" ] || [ "${name:0:1}" = "#" ] && continue
+    known[$name]=$rest
+  done < dv/unit/tag/known_failures.txt
+fi
+
+# SOURCES
+# The tag package goes first because the checker imports it.
+srcs=(rtl/iny_pkg.sv rtl/if/*.sv rtl/mem/*.sv rtl/lib/*.sv)
+[ -f rtl/core/iny_tag_pkg.sv ] && srcs+=(rtl/core/iny_tag_pkg.sv)
+for f in rtl/core/iny_tag*.sv; do
+  [ -f "$f" ] && [ "$f" != rtl/core/iny_tag_pkg.sv ] && srcs+=("$f")
+done
+for f in rtl/chk/iny_tag_chk.sv rtl/chk/iny_fifo_chk.sv; do
+  [ -f "$f" ] && srcs+=("$f")
+done
+srcs+=(dv/unit/tag/tb_iny_tag.sv)
+
+# BUILD
+build_error=""
+if ! command -v verilator > /dev/null; then
+  build_error="verilator not found"
+elif [ ! -f rtl/core/iny_tag.sv ]; then
+  build_error="rtl/core/iny_tag.sv missing"
+elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j 2 \
+  --top-module tb_iny_tag -Idv/unit/tag -Mdir "$obj" -o Vtb_iny_tag "${srcs[@]}" > "$obj/build.log" 2>&1; then
+  build_error="build failed, see $obj/build.log"
+elif [ ! -x "$bin" ]; then
+  build_error="no binary after the build"
+fi
+
+# RUN
+for entry in "${tests[@]}"; do
+  read -r name seed <<< "$entry"
+  if [ -n "$build_error" ]; then
+    echo "FAIL $name: $build_error"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  log=$obj/$name.log
+  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$name" +seed="$seed" > "$log" 2>&1
+  rc=$?
+  verdict=$(grep -E "^(PASS|FAIL) $name" "$log" | tail -n 1)
+  if [ $rc -eq 0 ] && [ "$verdict" = "PASS $name" ]; then
+    if [ -n "${known[$name]+x}" ]; then
+      echo "PASS $name (listed in dv/unit/tag/known_failures.txt, remove it there)"
+    else
+      echo "PASS $name"
+    fi
+    passed=$((passed + 1))
+    continue
+  fi
+  if [ -n "$verdict" ] && [ "${verdict:0:4}" = "FAIL" ]; then
+    reason=${verdict#"FAIL $name: "}
+  elif [ $rc -eq 124 ]; then
+    reason="timed out after ${limit}s"
+  else
+    reason=$(grep -m 1 -E "%Error|Assertion failed" "$log")
+    [ -z "$reason" ] && reason="exit code $rc without a verdict"
+  fi
+  # A crash, time-out or missing verdict is a failure even for a listed test.
+  if [ -n "${known[$name]+x}" ] && [ "${verdict:0:4}" = "FAIL" ]; then
+    echo "KNOWN-FAIL $name: ${known[$name]}"
+    echo "    $reason"
+    known_failed=$((known_failed + 1))
+    continue
+  fi
+  echo "FAIL $name: $reason"
+  failed=$((failed + 1))
+done
+
+echo "tag unit: $known_failed known failures"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,392 @@
+  // R1: REPLAY BUFFER FULL
+  // Every read tracker of one bank is taken by misses whose GOs are held, and four ports keep sending misses
+  // to the bank. Aims at the S0 admission rule: the accepted, undecided ops must reach exactly the entries
+  // AXI ops may hold (ReplayDepth less the two kept for parked snoops) and never pass it, the ports must then be held with lineop.ready low for the whole hold, and once the fills
+  // are released every op must decide. During the hold a SnpData of a held line whose GO is in must still
+  // be accepted, wait, and be answered after the install.
+  task automatic test_r1_replay_full();
+    int b = int'(seed % NumBanks);
+    int extra = 40;
+    int run = 0;
+    int longest = 0;
+    int start;
+    int full;
+    int changed = 0;
+    int first;
+    int sid = -1;
+    rt_hold = 1'b1;
+    for (int i = 0; i < RdTrkPerBank + extra; i++) begin
+      void'(push_op(i % NumPorts, LOP_READ, line_of(bank_t'(b), set_t'((i * 37) % SetsPerBank), tag_t'(64 + i)),
+                    1'b0, 0));
+    end
+
+    start = cycle;
+    while ((rt_busy_count(b) < RdTrkPerBank || held_axi[b] < AxiReplayEntries) && cycle - start < 3000) tick(1);
+    if (rt_busy_count(b) < RdTrkPerBank)
+      err($sformatf("r1: only %0d of %0d read trackers allocated", rt_busy_count(b), RdTrkPerBank));
+    if (held_axi[b] != AxiReplayEntries)
+      err($sformatf("r1: accepted undecided ops reach %0d, AXI ops may hold %0d replay entries", held_axi[b],
+                    AxiReplayEntries));
+    full = held_axi[b];
+
+    // hold: nothing decides, nothing more is accepted, ports wait
+    for (int k = 0; k < 300; k++) begin
+      bit stalled = 1'b0;
+      tick(1);
+      for (int p = 0; p < NumPorts; p++) if (lineop.valid[p] && !lineop.ready[p]) stalled = 1'b1;
+      run = stalled ? run + 1 : 0;
+      if (run > longest) longest = run;
+      if (held_axi[b] != full && changed < 4) begin
+        err($sformatf("r1: %0d ops held during the hold, %0d at its start", held_axi[b], full));
+        changed++;
+      end
+
+      // a snoop of a line whose GO is in must still find room to wait
+      if (k == 50) begin
+        first = rt_busy_line(b, ops[0].op.line);
+        if (first >= 0) rts[b][first].go_at = cycle + 1;
+      end
+      if (k == 60) sid = push_snoop(SNP_DATA, ops[0].op.line, 0);
+    end
+    if (longest < 300) err($sformatf("r1: ports held for only %0d of 300 cycles", longest));
+    if (sid >= 0 && snoops[sid].entry < 0) err("r1: snoop not accepted while the replay buffer holds AXI ops");
+    if (sid >= 0 && snoops[sid].answered) err("r1: snoop answered before the install of its line");
+
+    // release every fill
+    rt_hold = 1'b0;
+    for (int i = 0; i < RdTrkPerBank; i++) begin
+      if (rts[b][i].busy) begin
+        rts[b][i].go_at = cycle + rnd_range(1, 120);
+        rts[b][i].data_at = cycle + rnd_range(1, 120);
+      end
+    end
+    wait_quiet(20000, "r1 release");
+    if (sid >= 0 && snoops[sid].answered && snoops[sid].rsp != RSP_S_FWD_M && snoops[sid].rsp != RSP_S_HIT_SE)
+      err($sformatf("r1: snoop answered %s after the install", snoops[sid].rsp.name()));
+  endtask
+
+  // R2: WRITE TRACKER RETIRES IN THE WINDOW
+  // Line X has write tracker W, an issued CleanEvict (X not cached). A read or a SnpInv of X enters S0 in
+  // cycle h and W retires (retiring pulse, busy low one cycle later) in cycle h + k, the op's S<k>.
+  // A full weak write to line Y, M in another bank, enters S0 in cycle h + k - 2, so its S2 request meets
+  // W's retire and W is granted again to Y's DirtyEvict. The read must not park on W: it must decide
+  // within WrWaitBound cycles of the retire. The snoop must answer RspIHitI with no action on W.
+  task automatic test_r2_window(bit snoop_op, int k);
+    int b = 1;
+    int b2 = 2;
+    line_addr_t x = line_of(bank_t'(b), set_t'(12), tag_t'('h321));
+    line_addr_t y = line_of(bank_t'(b2), set_t'(20), tag_t'('h654));
+    int w = 8 + k + (snoop_op ? 8 : 0);
+    int t;
+    int xid = -1;
+    int sid = -1;
+    int yid;
+    int ywt = -1;
+    int retire;
+    int done_at;
+    line_addr_t lines[$];
+    line_state_e states[$];
+
+    lines.push_back(y);
+    states.push_back(LINE_M);
+    establish(lines, states);
+    wait_quiet(2000, "r2 setup");
+
+    preload_wt(w, x, D2H_CLEAN_EVICT, 1'b1, 1'b0);
+    wt_prefer = w;
+    wt_hold_line[y] = 1'b1;
+    trigger_wt = w;
+    trigger_offset = k;
+    t = cycle + 4;
+    if (snoop_op) begin
+      sid = push_snoop(SNP_INV, x, t);
+      trigger_snoop = sid;
+    end else begin
+      xid = push_op(0, LOP_READ, x, 1'b0, t);
+      trigger_id = xid;
+    end
+    yid = push_op(1, LOP_WR_WEAK, y, 1'b1, t + k - 2);
+
+    if (snoop_op) wait_answered(sid, 400);
+    else wait_decided(xid, 400);
+    tick(4);
+    retire = wts[w].last_retire;
+    if (trigger_cycle != t) err($sformatf("r2: schedule missed, X entered S0 at %0d, planned %0d", trigger_cycle, t));
+    if (ops[yid].entry != t + k - 2)
+      err($sformatf("r2: schedule missed, Y entered S0 at %0d, planned %0d", ops[yid].entry, t + k - 2));
+    if (retire != t + k) err($sformatf("r2: W retired at %0d, planned %0d", retire, t + k));
+    done_at = snoop_op ? snoops[sid].answer_cycle : ops[xid].decide_cycle;
+    if (done_at >= 0 && done_at - retire > WrWaitBound)
+      err($sformatf("r2: X decided at %0d, %0d cycles after W retired (bound %0d)", done_at, done_at - retire,
+                    WrWaitBound));
+    if (snoop_op && snoops[sid].answered && snoops[sid].rsp != RSP_I_HIT_I)
+      err($sformatf("r2: snoop of X answered %s, expected RSP_I_HIT_I", snoops[sid].rsp.name()));
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (wts[i].busy && wts[i].alloc.line == y && wts[i].alloc.opcode == D2H_DIRTY_EVICT) ywt = i;
+    end
+    if (ywt != w) err($sformatf("r2: Y's DirtyEvict took write tracker %0d, expected W = %0d", ywt, w));
+
+    // let Y's evict and weak write finish
+    tick(100);
+    wt_prefer = -1;
+    wt_hold_line.delete(y);
+    for (int i = 0; i < NumWrTrk; i++) if (wts[i].busy && wts[i].alloc.line == y) wts[i].hold = 1'b0;
+  endtask
+
+  // SET HAZARD ON ONE SET
+  // Back-to-back reads, ownership writes, weak and strong writes from four ports and snoops, all to 28
+  // lines of one set (one hot line), with installs landing at random. Every S3 decision is checked against
+  // the cache model: hits after installs, victims (lowest invalid way, else a way not in P), states written
+  // by installs per GO state, and per-line decisions in S0 entry order. One phase per clean-victim policy,
+  // drained in between. No cycle is aimed at; the set-hazard stall is exercised on every op.
+  task automatic test_set_hazard_one_set();
+    int b = int'(seed % NumBanks);
+    int set = int'((seed * 29) % SetsPerBank);
+    line_addr_t lines[28];
+    go_i_pct = 5;
+    go_err_pct = 3;
+    go_lat_min = 4;
+    go_lat_max = 50;
+    dq_delay_max = 6;
+    wt_issue_max = 12;
+    wt_pull_max = 30;
+    for (int i = 0; i < 28; i++) lines[i] = line_of(bank_t'(b), set_t'(set), tag_t'('h100 + 3 * i));
+
+    for (int phase = 0; phase < 3; phase++) begin
+      int made = 0;
+      ctrl.clean_policy = (phase == 0) ? CLEAN_SILENT : (phase == 1) ? CLEAN_EVICT : CLEAN_EVICT_NO_DATA;
+      while (made < 250) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (port_q[p].size() < 3 && free_wbuf_count(p) > 2 && made < 250) begin
+            line_addr_t line = (rnd(100) < 25) ? lines[0] : lines[1+rnd(27)];
+            int pick = int'(rnd(100));
+            lop_kind_e kind = (pick < 50) ? LOP_READ : (pick < 82) ? LOP_WR_OWN : (pick < 91) ? LOP_WR_WEAK :
+                LOP_WR_STRONG;
+            void'(push_op(p, kind, line, rnd(2) == 1, 0));
+            made++;
+          end
+        end
+        if (rnd(100) < 5 && snp_pending.size() < 6) begin
+          line_addr_t line = (rnd(100) < 25) ? lines[0] : lines[1+rnd(27)];
+          int pick = int'(rnd(3));
+          if (!snoop_outstanding(line))
+            void'(push_snoop((pick == 0) ? SNP_DATA : (pick == 1) ? SNP_INV : SNP_CUR, line, 0));
+        end
+        tick(1);
+      end
+      wait_quiet(30000, $sformatf("set hazard phase %0d", phase));
+    end
+  endtask
+
+  // SNOOP ROWS
+  // Snoops of lines in M, E and S with each opcode and of absent lines, of fills pending without the GO
+  // (RspIHitI) and with the GO received (the snoop waits for the install and is answered from the installed
+  // state), and of write trackers in each row of the snoop table. Each answer is compared with the expected
+  // response written below. Answers that need no wait must come at S3 of the first pass (handshake + 3).
+  // Reads afterwards check the state each snoop left.
+  task automatic snoop_check(h2d_req_op_e opcode, line_addr_t line, d2h_rsp_op_e rsp);
+    int sid = push_snoop(opcode, line, 0);
+    wait_answered(sid, 200);
+    if (!snoops[sid].answered) return;
+    if (snoops[sid].rsp != rsp)
+      err($sformatf("snoop rows: %s of %s answered %s, expected %s", opcode.name(), hex(line), snoops[sid].rsp.name(),
+                    rsp.name()));
+    if (snoops[sid].answer_cycle != snoops[sid].entry + 3)
+      err($sformatf("snoop rows: %s of %s entered S0 at %0d, answered at %0d, expected S3 at %0d", opcode.name(),
+                    hex(line), snoops[sid].entry, snoops[sid].answer_cycle, snoops[sid].entry + 3));
+  endtask
+
+  task automatic snoop_on_fill(lop_kind_e kind, line_addr_t line, go_state_e go, h2d_req_op_e opcode,
+                               d2h_rsp_op_e rsp);
+    int b = int'(bank_of(line));
+    int id;
+    int sid;
+    int idx;
+    go_override[line] = go;
+    hold_line[line] = 1'b1;
+    id = push_op(0, kind, line, 1'b0, 0);
+    wait_decided(id, 200);
+    idx = rt_busy_line(b, line);
+    if (idx < 0) begin
+      err($sformatf("snoop rows: no read tracker for %s", hex(line)));
+      return;
+    end
+    release_line(line, 1, -1);
+    for (int k = 0; k < 20 && !rts[b][idx].go; k++) tick(1);
+    sid = push_snoop(opcode, line, 0);
+    tick(60);
+    if (snoops[sid].answered)
+      err($sformatf("snoop rows: %s of %s answered at %0d with the GO in and no install", opcode.name(), hex(line),
+                    snoops[sid].answer_cycle));
+    rts[b][idx].data_at = cycle + 1;
+    wait_answered(sid, 200);
+    go_override.delete(line);
+    if (!snoops[sid].answered) return;
+    if (snoops[sid].rsp != rsp)
+      err($sformatf("snoop rows: %s of %s after a %s fill answered %s, expected %s", opcode.name(), hex(line),
+                    go.name(), snoops[sid].rsp.name(), rsp.name()));
+    if (rts[b][idx].retire_cycle < 0 || snoops[sid].answer_cycle <= rts[b][idx].retire_cycle ||
+        snoops[sid].answer_cycle - rts[b][idx].retire_cycle > SnoopParkBound)
+      err($sformatf("snoop rows: snoop of %s answered at %0d, install retired at %0d (bound %0d)", hex(line),
+                    snoops[sid].answer_cycle, rts[b][idx].retire_cycle, SnoopParkBound));
+  endtask
+
+  task automatic test_snoop_rows();
+    int b = 2;
+    line_addr_t lines[$];
+    line_state_e states[$];
+    line_addr_t line;
+    line_state_e state_list[3] = '{LINE_M, LINE_E, LINE_S};
+    h2d_req_op_e opcode_list[3] = '{SNP_DATA, SNP_INV, SNP_CUR};
+    d2h_rsp_op_e expected[3][3] = '{
+        '{RSP_S_FWD_M, RSP_I_FWD_M, RSP_I_FWD_M},
+        '{RSP_S_HIT_SE, RSP_I_HIT_SE, RSP_V_HIT_V},
+        '{RSP_S_HIT_SE, RSP_I_HIT_SE, RSP_V_HIT_V}
+    };
+    int id;
+    int wt_base = 40;
+
+    // cached lines
+    for (int st = 0; st < 3; st++) begin
+      for (int op = 0; op < 3; op++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'(1 + 3 * st + op), tag_t'('h200 + 3 * st + op)));
+        states.push_back(state_list[st]);
+      end
+    end
+    establish(lines, states);
+    wait_quiet(2000, "snoop rows setup");
+    for (int st = 0; st < 3; st++) begin
+      for (int op = 0; op < 3; op++) snoop_check(opcode_list[op], lines[3*st+op], expected[st][op]);
+    end
+    foreach (lines[i]) void'(push_op(i % NumPorts, LOP_READ, lines[i], 1'b0, 0));
+    wait_quiet(2000, "snoop rows reads after snoops");
+
+    // absent lines
+    for (int op = 0; op < 3; op++) snoop_check(opcode_list[op], line_of(bank_t'(b), set_t'(20 + op), tag_t'('h280)),
+                                               RSP_I_HIT_I);
+
+    // fill pending without the GO
+    line = line_of(bank_t'(b), set_t'(30), tag_t'('h290));
+    hold_line[line] = 1'b1;
+    id = push_op(1, LOP_READ, line, 1'b0, 0);
+    wait_decided(id, 200);
+    snoop_check(SNP_INV, line, RSP_I_HIT_I);
+    snoop_check(SNP_DATA, line, RSP_I_HIT_I);
+    release_line(line, 2, 4);
+    wait_quiet(2000, "snoop rows fill without GO");
+
+    // fills pending with the GO received
+    snoop_on_fill(LOP_READ, line_of(bank_t'(b), set_t'(31), tag_t'('h291)), GO_M, SNP_DATA, RSP_S_FWD_M);
+    snoop_on_fill(LOP_READ, line_of(bank_t'(b), set_t'(32), tag_t'('h292)), GO_E, SNP_INV, RSP_I_HIT_SE);
+    snoop_on_fill(LOP_READ, line_of(bank_t'(b), set_t'(33), tag_t'('h293)), GO_S, SNP_CUR, RSP_V_HIT_V);
+    snoop_on_fill(LOP_WR_OWN, line_of(bank_t'(b), set_t'(34), tag_t'('h294)), GO_E, SNP_INV, RSP_I_FWD_M);
+    snoop_on_fill(LOP_READ, line_of(bank_t'(b), set_t'(35), tag_t'('h295)), GO_I, SNP_DATA, RSP_I_HIT_I);
+    wait_quiet(2000, "snoop rows fills with GO");
+
+    // write-tracker rows on lines that are not cached
+    preload_wt(wt_base + 0, line_of(bank_t'(b), set_t'(50), tag_t'('h2a0)), D2H_DIRTY_EVICT, 1'b0, 1'b0);
+    preload_wt(wt_base + 1, line_of(bank_t'(b), set_t'(51), tag_t'('h2a1)), D2H_CLEAN_EVICT, 1'b0, 1'b0);
+    preload_wt(wt_base + 2, line_of(bank_t'(b), set_t'(52), tag_t'('h2a2)), D2H_CLEAN_EVICT_NO_DATA, 1'b0, 1'b0);
+    preload_wt(wt_base + 3, line_of(bank_t'(b), set_t'(53), tag_t'('h2a3)), D2H_DIRTY_EVICT, 1'b1, 1'b0);
+    preload_wt(wt_base + 4, line_of(bank_t'(b), set_t'(54), tag_t'('h2a4)), D2H_CLEAN_EVICT, 1'b1, 1'b0);
+    preload_wt(wt_base + 5, line_of(bank_t'(b), set_t'(55), tag_t'('h2a5)), D2H_CLEAN_EVICT_NO_DATA, 1'b1, 1'b0);
+    preload_wt(wt_base + 6, line_of(bank_t'(b), set_t'(56), tag_t'('h2a6)), D2H_DIRTY_EVICT, 1'b1, 1'b1);
+    preload_wt(wt_base + 7, line_of(bank_t'(b), set_t'(57), tag_t'('h2a7)), D2H_WO_WR_INV, 1'b1, 1'b0);
+    preload_wt(wt_base + 8, line_of(bank_t'(b), set_t'(58), tag_t'('h2a8)), D2H_CLEAN_EVICT, 1'b1, 1'b1);
+    tick(2);
+    snoop_check(SNP_INV, line_of(bank_t'(b), set_t'(50), tag_t'('h2a0)), RSP_I_FWD_M);
+    snoop_check(SNP_DATA, line_of(bank_t'(b), set_t'(51), tag_t'('h2a1)), RSP_I_HIT_SE);
+    snoop_check(SNP_INV, line_of(bank_t'(b), set_t'(52), tag_t'('h2a2)), RSP_I_HIT_SE);
+    snoop_check(SNP_DATA, line_of(bank_t'(b), set_t'(53), tag_t'('h2a3)), RSP_I_FWD_M);
+    snoop_check(SNP_CUR, line_of(bank_t'(b), set_t'(54), tag_t'('h2a4)), RSP_I_HIT_SE);
+    snoop_check(SNP_INV, line_of(bank_t'(b), set_t'(55), tag_t'('h2a5)), RSP_I_HIT_SE);
+    snoop_check(SNP_INV, line_of(bank_t'(b), set_t'(56), tag_t'('h2a6)), RSP_I_HIT_I);
+    snoop_check(SNP_DATA, line_of(bank_t'(b), set_t'(57), tag_t'('h2a7)), RSP_I_HIT_I);
+    snoop_check(SNP_INV, line_of(bank_t'(b), set_t'(58), tag_t'('h2a8)), RSP_I_HIT_I);
+    if (wts[wt_base+3].busy && !wts[wt_base+3].data_left) err("snoop rows: issued DirtyEvict kept no data-left mark");
+    for (int i = 0; i < 9; i++) wts[wt_base+i].hold = 1'b0;
+    wait_quiet(2000, "snoop rows write trackers");
+
+    for (int r = 0; r < NumRows; r++) begin
+      if (row_hits[r] == 0) err($sformatf("snoop rows: row %s never used", snoop_row_e'(r)));
+    end
+  endtask
+
+  // HIT UNDER MISS
+  // Two misses in one set of a bank (a read and a partial ownership write) stay outstanding with their fills
+  // held while 48 reads and ownership writes hit eight other lines of the bank from four ports. Each hit must
+  // decide at S3 of its first pass (handshake + 3) while both misses are still outstanding. A second read of
+  // the missing line, sent among the hits, waits for its fill and then hits.
+  task automatic test_hit_under_miss();
+    int b = 3;
+    line_addr_t hits[$];
+    line_state_e states[$];
+    line_state_e pattern[8] = '{LINE_E, LINE_M, LINE_S, LINE_E, LINE_M, LINE_S, LINE_E, LINE_M};
+    line_addr_t x = line_of(bank_t'(b), set_t'(80), tag_t'('h400));
+    line_addr_t z = line_of(bank_t'(b), set_t'(80), tag_t'('h401));
+    int xid;
+    int zid;
+    int again = -1;
+    int ids[$];
+
+    for (int i = 0; i < 8; i++) begin
+      hits.push_back(line_of(bank_t'(b), set_t'(60 + i), tag_t'('h300 + i)));
+      states.push_back(pattern[i]);
+    end
+    establish(hits, states);
+    wait_quiet(2000, "hit under miss setup");
+
+    hold_line[x] = 1'b1;
+    hold_line[z] = 1'b1;
+    go_override[x] = GO_E;
+    xid = push_op(0, LOP_READ, x, 1'b0, 0);
+    zid = push_op(1, LOP_WR_OWN, z, 1'b0, 0);
+    wait_decided(xid, 200);
+    wait_decided(zid, 200);
+
+    for (int k = 0; k < 48; k++) begin
+      int pick = int'(rnd(8));
+      if (pattern[pick] != LINE_S && rnd(3) == 0) ids.push_back(push_op(k % NumPorts, LOP_WR_OWN, hits[pick], 1'b1, 0));
+      else ids.push_back(push_op(k % NumPorts, LOP_READ, hits[pick], 1'b0, 0));
+      if (k == 20) again = push_op(2, LOP_READ, x, 1'b0, 0);
+    end
+    foreach (ids[i]) wait_decided(ids[i], 1000);
+    foreach (ids[i]) begin
+      if (ops[ids[i]].decided && ops[ids[i]].decide_cycle != ops[ids[i]].entry + 3)
+        err($sformatf("hit under miss: hit op %0d entered S0 at %0d, decided at %0d", ids[i], ops[ids[i]].entry,
+                      ops[ids[i]].decide_cycle));
+    end
+    if (rt_busy_line(b, x) < 0 || rt_busy_line(b, z) < 0) err("hit under miss: a miss finished while its fill was held");
+    if (ops[again].decided) err("hit under miss: second read of the missing line decided before its fill");
+
+    release_line(x, 2, 6);
+    release_line(z, 2, 6);
+    wait_decided(again, 500);
+    if (ops[again].decided && state_of(x) != LINE_E)
+      err($sformatf("hit under miss: line left in %s after a GO-E fill", state_of(x).name()));
+    go_override.delete(x);
+  endtask
+
+  // TEST SELECTION
+  initial begin
+    @(posedge clk);
+    while (!running || sweeping) tick(1);
+    tick(4);
+    case (test_name)
+      "r1_replay_full": test_r1_replay_full();
+      "r2_retire_window_read_s1": test_r2_window(1'b0, 1);
+      "r2_retire_window_read_s2": test_r2_window(1'b0, 2);
+      "r2_retire_window_read_s3": test_r2_window(1'b0, 3);
+      "r2_retire_window_snoop_s1": test_r2_window(1'b1, 1);
+      "r2_retire_window_snoop_s2": test_r2_window(1'b1, 2);
+      "r2_retire_window_snoop_s3": test_r2_window(1'b1, 3);
+      "set_hazard_one_set": test_set_hazard_one_set();
+      "snoop_rows": test_snoop_rows();
+      "hit_under_miss": test_hit_under_miss();
+      default: begin
+        err($sformatf("unknown test %s", test_name));
+        report();
+      end
+    endcase
+    finish_test();
+  end
