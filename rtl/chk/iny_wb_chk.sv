@@ -13,7 +13,11 @@ module iny_wb_chk
     input logic      [NumBanks-1:0] snoop_take_data,
     input logic      [NumWrTrk-1:0] busy,
     input logic      [NumWrTrk-1:0] retiring,
+    input logic      [NumWrTrk-1:0] req_issued,
+    input logic      [NumWrTrk-1:0] cancelled,
     input logic      [NumWrTrk-1:0] issue_take,
+    input logic                     offer_valid,
+    input wr_trk_t                  offer_idx,
     input logic      [NumWrTrk-1:0] pull_take,
     input logic                     rd_bogus_q,
     input logic      [         1:0] rsp_valid,
@@ -80,6 +84,9 @@ module iny_wb_chk
   a_no_issue_under_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) (issue_take & named) == '0);
 
+  a_no_offer_under_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !named[offer_idx]);
+
   a_no_commit_under_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) (commit & named) == '0);
 
@@ -92,6 +99,13 @@ module iny_wb_chk
   // TRACKER LIFE
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n) (retiring & retired_shadow) == '0);
+
+  a_offer_unissued :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) offer_valid |->
+                   busy[offer_idx] && !req_issued[offer_idx]);
+
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_take & (~busy | req_issued | cancelled)) == '0);
 
   a_retire_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (retiring & ~busy) == '0);
@@ -120,11 +134,16 @@ module iny_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) err_drop == '0);
 
   // HANDSHAKES
+  // An offered request may drop its valid only in a cycle a snoop names its tracker.
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid && !req_ready && link_active) |=>
-                   (!link_active || (req_valid && $stable(
+                   (!link_active || !req_valid || $stable(
       req
-  ))));
+  )));
+
+  a_req_withdrawn_by_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && !req_ready && link_active) ##1
+                   (link_active && !req_valid) |-> named[offer_idx]);
 
   a_wr_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_data_valid && !wr_data_ready && link_active) |=>
@@ -146,16 +165,20 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .snoop_take_data(wt.snoop_take_data),
     .busy           (busy),
     .retiring       (retire),
+    .req_issued     (req_issued),
+    .cancelled      (cancelled),
     .issue_take     (issue_take),
+    .offer_valid    (u_issue.offer_valid),
+    .offer_idx      (u_issue.offer_idx),
     .pull_take      (pull_take),
     .rd_bogus_q     (u_issue.rd_bogus_q),
     .rsp_valid      (h2d_wt.rsp_valid),
     .rsp_idx        (h2d_wt.rsp_idx),
     .buf_valid      (wtbuf.valid),
     .buf_idx        (wtbuf.idx),
-    .req_valid      (d2h.req_valid[NumBanks]),
-    .req            (d2h.req[NumBanks]),
-    .req_ready      (d2h.req_ready[NumBanks]),
+    .req_valid      (d2h.req_valid[ReqSrcWb]),
+    .req            (d2h.req[ReqSrcWb]),
+    .req_ready      (d2h.req_ready[ReqSrcWb]),
     .wr_data_valid  (d2h.wr_data_valid),
     .wr_data        (d2h.wr_data),
     .wr_data_ready  (d2h.wr_data_ready),

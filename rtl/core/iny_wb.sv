@@ -411,7 +411,7 @@ module iny_wb
   trk_vec_t fwd_ready;
   trk_vec_t pull_ready;
 
-  assign issue_ready = busy & ~req_issued & ~cancelled & (has_data | ~expects_data) & ~snoop_block;
+  assign issue_ready = busy & ~req_issued & ~cancelled & (has_data | ~expects_data);
   assign fwd_ready   = fwd_pending & has_data;
   assign pull_ready  = pull_pending & ~snoop_block;
 
@@ -420,6 +420,9 @@ module iny_wb
       .rst_n         (rst_n),
       .link_active   (csr.link_active),
       .issue_ready   (issue_ready),
+      .cancelled     (cancelled),
+      .snoop_valid   (wt.snoop_valid),
+      .snoop_idx     (wt.snoop_idx),
       .opcode        (opcode),
       .line          (line),
       .issue_take    (issue_take),

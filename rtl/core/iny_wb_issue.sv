@@ -8,6 +8,9 @@ module iny_wb_issue
 
     // requests
     input  logic        [NumWrTrk-1:0] issue_ready,
+    input  logic        [NumWrTrk-1:0] cancelled,
+    input  logic        [NumBanks-1:0] snoop_valid,
+    input  wr_trk_t                    snoop_idx  [NumBanks],
     input  d2h_req_op_e                opcode     [NumWrTrk],
     input  line_addr_t                 line       [NumWrTrk],
     output logic        [NumWrTrk-1:0] issue_take,
@@ -51,40 +54,61 @@ module iny_wb_issue
     return index;
   endfunction
 
-  // REQUEST OUTPUT
-  // A request counts as issued when it is loaded here, because its valid must then hold.
+  // REQUEST OFFER
+  // A request is issued only when the D2H scheduler takes it, and the scheduler takes only with a
+  // credit, so an offered evict can still be cancelled by a snoop. Valid drops in any cycle a snoop
+  // names the offered tracker, and a cancelled offer is discarded. This breaks the stable-valid rule
+  // on purpose, which is safe because the scheduler looks at valid only in the cycle it loads.
+  logic    [NumWrTrk-1:0] offered;
+  logic    [NumWrTrk-1:0] load_ready;
   logic    [NumWrTrk-1:0] issue_gnt;
-  logic                   req_load;
+  logic                   offer_valid;
+  wr_trk_t                offer_idx;
+  logic                   offer_live;
+  logic                   offer_named;
+  logic                   offer_load;
   wr_trk_t                issue_idx;
 
-  assign req_load   = link_active && (!req_valid || req_ready) && (issue_ready != '0);
+  assign offered    = offer_valid ? (NumWrTrk'(1) << offer_idx) : '0;
+  assign load_ready = issue_ready & ~offered;
+  assign offer_live = offer_valid && !cancelled[offer_idx];
+  assign req_valid  = offer_live && !offer_named;
+  assign offer_load = link_active && (!offer_live || req_ready) && (load_ready != '0);
   assign issue_idx  = onehot_index(issue_gnt);
-  assign issue_take = req_load ? issue_gnt : '0;
+  assign issue_take = req_ready ? offered : '0;
+
+  always_comb begin
+    offer_named = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (snoop_valid[b] && (snoop_idx[b] == offer_idx)) offer_named = 1'b1;
+    end
+  end
 
   iny_rr_arb #(
       .Width(NumWrTrk)
   ) u_issue_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(issue_ready),
-      .advance(req_load),
+      .request(load_ready),
+      .advance(offer_load),
       .grant  (issue_gnt)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid <= 1'b0;
+      offer_valid <= 1'b0;
     end else if (!link_active) begin
-      req_valid <= 1'b0;
-    end else if (req_load) begin
-      req_valid <= 1'b1;
-    end else if (req_ready) begin
-      req_valid <= 1'b0;
+      offer_valid <= 1'b0;
+    end else if (offer_load) begin
+      offer_valid <= 1'b1;
+    end else if (!offer_live || req_ready) begin
+      offer_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (req_load) begin
+    if (offer_load) begin
+      offer_idx  <= issue_idx;
       req.opcode <= opcode[issue_idx];
       req.cqid   <= wr_cqid(issue_idx);
       req.line   <= line[issue_idx];
