@@ -28,7 +28,10 @@ can hang, and medium where a message goes out that should not.
      - S0 issues an AXI operation only while free replay entries outnumber
        the AXI operations in S1 to S3. A replayed operation keeps its entry
        until it leaves S3.
-     - No test covers this yet.
+     - Top-level ``replay_admission`` (seeds 1 and 2). Tag unit test
+       ``r1_replay_full``. The bound checker asserts that the replay buffer
+       never overflows. ``make rumur``: the pipeline model overflows with
+       the rule removed and runs clean with it.
    * - R2
      - A write tracker for line X retires while a read of X is between S1
        and S3. The read parks on a free tracker and never wakes. If the
@@ -38,7 +41,11 @@ can hang, and medium where a message goes out that should not.
      - CAM hits carried in S2 and S3 drop trackers that retire in flight, S3
        reads the live tracker flags, and an operation whose tracker retired
        in the window replays at once.
-     - No test covers this yet.
+     - Top-level ``tracker_retire_window``. Tag unit tests
+       ``r2_retire_window_read_s1`` to ``_s3`` and
+       ``r2_retire_window_snoop_s1`` to ``_s3``. The bound checker asserts
+       that no operation parks on a free tracker. ``make rumur`` shows the
+       fault with the fix removed.
    * - R3
      - GO-E for a RdAny of X, then SnpInv X before the data. The GO waits
        behind other responses, the snoop sees no GO and answers RspIHitI,
@@ -47,7 +54,9 @@ can hang, and medium where a message goes out that should not.
      - H2D Rsp is applied within a fixed number of cycles and never waits
        behind other work. A snoop enters S1 only after every H2D Rsp
        accepted in its cycle or earlier has been applied.
-     - No test covers this yet.
+     - ``go_snoop_r3`` (seeds 1 and 2) and ``go_snoop_rsp_stalled`` (seeds
+       1 and 2), every GO state. ``make rumur`` shows the fault with the
+       fix removed.
    * - R4
      - A DirtyEvict waits for a D2H Req credit. A snoop takes its data with
        RspIFwdM, and the DirtyEvict then goes out for a line the device no
@@ -56,7 +65,12 @@ can hang, and medium where a message goes out that should not.
      - A snoop that finds an evict not yet issued cancels it, and the
        tracker retires without a message. Issue and the snoop decision for
        one tracker never fall in one cycle.
-     - No test covers this yet.
+     - ``cancel_unissued_evict`` holds the D2H Req credits at zero and
+       reaches the cancel (RspIFwdM with the dirty data and no DirtyEvict),
+       dirty and clean. ``evict_issue_vs_snoop_cycle`` checks that exactly
+       one real copy of the dirty data reaches the host. ``make rumur``
+       shows both faults (no cancel, and cancel in the issue cycle) with
+       the fixes removed.
    * - R5
      - A partial write misses and its RdOwn is outstanding. The whole-cache
        flush sweeps past the set, finds no busy write tracker and sends
@@ -66,7 +80,11 @@ can hang, and medium where a message goes out that should not.
      - The flush stops all allocation, replays included, waits for every
        read, write and CLFlush tracker, then sweeps, waits for its evicts
        and only then sends CacheFlushed.
-     - No test covers this yet.
+     - Every scenario ends with a whole-cache flush, and the scoreboard
+       checks that nothing is outstanding or held M when CacheFlushed is
+       sent and that no request falls between CacheFlushed and its GO-I. No
+       directed test starts a flush with misses and parked replays
+       outstanding yet.
    * - R6
      - A read times out, its SLVERR leaves and its reorder slot is reused.
        The late fill lands in the reused slot and the new read returns the
@@ -77,7 +95,7 @@ can hang, and medium where a message goes out that should not.
      - A timed-out tracker is orphaned. Its late install forwards nothing,
        parked operations complete with SLVERR, its CQID stays reserved, and
        a timed-out weak write keeps the fence until its CQID is freed.
-     - No test covers this yet.
+     - No test covers this yet. Tracker timeouts are not built.
    * - R7
      - link_up falls and the sweep starts. link_up rises mid-sweep, credits
        return and an ownership write installs M in a set not yet swept,
@@ -88,7 +106,10 @@ can hang, and medium where a message goes out that should not.
      - Reset and link-down share one recovery: empty the D2H queues, abort
        every tracker, sweep, and return credits and open the ports only with
        link_up high after a rising edge seen after the sweep began.
-     - No test covers this yet.
+     - ``link_down_slverr`` (seeds 1 and 2) covers the port behaviour
+       during and after recovery. ``reset_traffic`` (seeds 1 and 2) covers
+       reset and link-down in mid-traffic and is a known failure, because
+       trackers are not aborted on link-down.
    * - R8
      - The mixed load needs about 1.5 D2H requests and 1.9 H2D responses per
        cycle. One message per cycle caps both data directions near 0.55
@@ -96,7 +117,9 @@ can hang, and medium where a message goes out that should not.
      - high
      - D2H Req and H2D Rsp have two lanes, with up to two credits returned
        per cycle.
-     - No test covers this yet.
+     - ``mixed_bw`` measures both data directions. The bound checker
+       asserts that lane 1 is valid only with lane 0 and that no lane goes
+       out without a credit.
    * - R9
      - 64 write trackers at 200 to 900 ns host latency carry at most 0.67
        lines per cycle of write data (0.26 at the mean) against the 0.8
@@ -106,7 +129,8 @@ can hang, and medium where a message goes out that should not.
      - None in the design. The harness keeps the required latencies, the
        D2H half of the mixed target is a known issue with this bound, and a
        sweep of the host write latency shows where the block itself limits.
-     - No test covers this yet.
+     - ``mixed_bw`` at 200 to 900 ns and ``mixed_wr_200`` at a 200 ns write
+       latency. Both report the miss, which is a known issue.
    * - R10
      - One single-port tag array per bank sees about 0.6 to 0.75 reads and
        0.2 allocation writes per cycle, near its limit once stalls and
@@ -115,7 +139,8 @@ can hang, and medium where a message goes out that should not.
      - Each bank's tag array is split into even and odd halves. An
        allocation write blocks reads of its own half only, and installs read
        no tags.
-     - No test covers this yet.
+     - ``mixed_bw`` exercises both tag halves. The harness does not yet
+       count S0 cycles lost to tag-port conflicts.
    * - R11
      - A hit burst delivers from four banks to one reorder buffer in one
        cycle, four banks evict into the write-tracker buffer at once, and
@@ -125,7 +150,8 @@ can hang, and medium where a message goes out that should not.
      - Bank outputs wait on a return network that gives each port one line
        per cycle. Write trackers are allocated at most one per cycle.
        Ownership data stays in the port write buffer until the install.
-     - No test covers this yet.
+     - ``hit_burst`` (one line per cycle into one port) and
+       ``stream_rd_bw``.
    * - R12
      - The 256 KiB layout build keeps full-size trackers and comes to about
        130,000 cells, past what routes in the memory of one machine.
@@ -133,7 +159,8 @@ can hang, and medium where a message goes out that should not.
      - Synthesis measures the cell count. Past the limit, layout runs unit
        by unit at full tracker size from one config and SDC, and tracker
        fields that no CAM searches live in register files.
-     - No test covers this yet.
+     - No run covers this yet. ``make synth`` and ``make pnr`` are not
+       built.
    * - R13
      - With installs at fixed top priority, a snoop with no fill pending can
        wait behind a run of installs, so the 16-cycle snoop bound cannot
@@ -141,7 +168,10 @@ can hang, and medium where a message goes out that should not.
      - medium
      - Snoops and installs take turns ahead of all other work, so a snoop
        waits at most one cycle for an install.
-     - No test covers this yet.
+     - The snoop latency report of every scenario with snoops.
+       ``snoop_cached`` and ``rmw_snoop_latency`` stay within 16 cycles;
+       ``mixed_bw`` reaches 18 and is a known issue. No formal proof of the
+       bound yet.
    * - S1
      - The host sends GO-E and then a snoop for the same line, and the link
        layer presents the snoop before the GO. No internal rule can help,
@@ -150,7 +180,8 @@ can hang, and medium where a message goes out that should not.
      - The link layer must present an H2D Req only after every H2D Rsp sent
        before it has been accepted. The interface specification states this
        as a port rule.
-     - No test covers this yet.
+     - ``go_snoop_rsp_stalled`` (seeds 1 and 2) holds the GO back with the
+       snoop queued behind it under the port rule.
    * - S2
      - A read times out and is answered SLVERR. The late GO-M is then
        dropped as useless, and the only current copy of the line is lost.
@@ -159,7 +190,7 @@ can hang, and medium where a message goes out that should not.
      - A late GO and its data are installed in the GO state as usual. Only
        the AXI response is suppressed. The write data of RdOwn and
        RdOwnNoData is kept until the GO and merged in then.
-     - No test covers this yet.
+     - No test covers this yet. Tracker timeouts are not built.
    * - S3
      - A write waits at the ordered-ID fence behind a weak write that has
        timed out and never gets its ExtCmp, so the port hangs. A whole-cache
@@ -169,7 +200,7 @@ can hang, and medium where a message goes out that should not.
      - The held write completes with SLVERR without being issued. The flush
        ends with FLUSH_STATUS.ERROR, sends no CacheFlushed and releases AXI
        traffic.
-     - No test covers this yet.
+     - No test covers this yet. Tracker timeouts are not built.
    * - S4
      - After a reset with link_up held high, the ports stay closed until a
        link edge that may never come, so engines hang and tests of the first
@@ -178,7 +209,7 @@ can hang, and medium where a message goes out that should not.
      - Recovery ends with the sweep. AXI ports then open and answer SLVERR
        until the link is active. Only H2D credits and coherent traffic wait
        for the link_up rising edge, and APB is open whenever rst_n is high.
-     - No test covers this yet.
+     - ``link_down_slverr`` (seeds 1 and 2) and ``reset_traffic``.
    * - S5
      - Weak writes take all 64 write trackers and all 16 replay entries of a
        bank. A read miss then cannot park, and its victim cannot get a write
@@ -187,7 +218,8 @@ can hang, and medium where a message goes out that should not.
      - Weak writes hold at most WEAK_WRITE_CAP write trackers, and
        operations waiting for a write tracker use at most 8 of a bank's 16
        replay entries.
-     - No test covers this yet.
+     - ``mixed_bw`` runs weak writes against the cap. The H2D half of the
+       mixed target stays a known issue.
    * - S6
      - The data-array queue of a bank is full when an operation reaches S3.
        S3 stalls, a snoop behind it misses its latency bound, and an install
@@ -195,4 +227,6 @@ can hang, and medium where a message goes out that should not.
      - high
      - A queue entry is reserved when the operation is issued into the
        pipeline, with entries held back for snoops, so S3 never waits.
-     - No test covers this yet.
+     - ``rmw_snoop_latency`` sends partial ownership writes that hit M into
+       every bank each cycle and measures the snoop latency against 16
+       cycles.
