@@ -36,15 +36,21 @@ module iny_tag_chk
     input logic tag_write_odd,
 
     // trackers
-    input logic                       rt_alloc_valid,
-    input logic                       rt_free_valid,
-    input logic                       wt_alloc_valid,
-    input logic                       wt_alloc_gnt,
-    input wr_trk_t                    wt_alloc_idx,
-    input logic    [RdTrkPerBank-1:0] rt_busy,
-    input logic    [    NumWrTrk-1:0] wt_busy,
-    input logic                       clf_alloc_valid,
-    input logic                       clf_gnt,
+    input logic                        rt_alloc_valid,
+    input logic                        rt_free_valid,
+    input logic                        wt_alloc_valid,
+    input logic                        wt_alloc_gnt,
+    input wr_trk_t                     wt_alloc_idx,
+    input logic     [RdTrkPerBank-1:0] rt_busy,
+    input logic     [    NumWrTrk-1:0] wt_busy,
+    input logic                        clf_alloc_valid,
+    input logic                        clf_gnt,
+    input logic     [    NumWrTrk-1:0] wt_retiring,
+    input logic     [   NumClfTrk-1:0] clf_retiring,
+    input logic                        s3_wt_match,      // match the decision uses
+    input wr_trk_t                     s3_wt_idx,
+    input logic                        s3_clf_match,
+    input clf_trk_t                    s3_clf_idx,
 
     // whole-cache flush
     input logic flush_hold,
@@ -119,6 +125,35 @@ module iny_tag_chk
   a_clf_alloc_granted :
   assert property (@(posedge clk) disable iff (!rst_n) clf_alloc_valid |-> clf_gnt);
 
+  // MATCHES OF RETIRED TRACKERS
+  // Retire pulses seen since the op in S2 or S3 was in S1, kept apart from the bank's own copy.
+  logic [ NumWrTrk-1:0] wt_retired_s2;
+  logic [ NumWrTrk-1:0] wt_retired_s3;
+  logic [NumClfTrk-1:0] clf_retired_s2;
+  logic [NumClfTrk-1:0] clf_retired_s3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wt_retired_s2  <= '0;
+      wt_retired_s3  <= '0;
+      clf_retired_s2 <= '0;
+      clf_retired_s3 <= '0;
+    end else begin
+      wt_retired_s2  <= wt_retiring;
+      wt_retired_s3  <= wt_retired_s2 | wt_retiring;
+      clf_retired_s2 <= clf_retiring;
+      clf_retired_s3 <= clf_retired_s2 | clf_retiring;
+    end
+  end
+
+  a_wt_match_not_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3_valid && s3_wt_match) |-> !(wt_retired_s3[s3_wt_idx] || wt_retiring[s3_wt_idx]));
+
+  a_clf_match_not_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3_valid && s3_clf_match) |-> !(clf_retired_s3[s3_clf_idx] || clf_retiring[s3_clf_idx]));
+
   // WHOLE-CACHE FLUSH
   a_hold_no_port_op :
   assert property (@(posedge clk) disable iff (!rst_n) flush_hold |-> (port_ready == '0));
@@ -188,6 +223,12 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .wt_busy              (wt_busy),
     .clf_alloc_valid      (clf_alloc_valid),
     .clf_gnt              (clf_gnt),
+    .wt_retiring          (wt_retiring),
+    .clf_retiring         (clf_retiring),
+    .s3_wt_match          (wt_match_live),
+    .s3_wt_idx            (s3_wt_idx),
+    .s3_clf_match         (clf_match_live),
+    .s3_clf_idx           (s3_clf_idx),
     .flush_hold           (flush_hold),
     .cache_flushed_pending(cache_flushed_pending),
     .s3_port              (s3_valid && s3_op.src == iny_tag_pkg::SRC_PORT),

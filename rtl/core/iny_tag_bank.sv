@@ -481,11 +481,29 @@ module iny_tag_bank
       .flush_more  (s2_flush_more)
   );
 
-  // Trackers that retire while the op is in flight are dropped from the match.
-  assign s2_wt_match = wt_match_valid && !wt_retiring[wt_match_idx];
-  assign s2_wt_dropped = wt_match_valid && wt_retiring[wt_match_idx];
-  assign s2_clf_match = clf_match_valid && !clf_retiring[clf_match_idx];
-  assign s2_clf_dropped = clf_match_valid && clf_retiring[clf_match_idx];
+  // Trackers that retire while the op is in flight are dropped from the match. The S1 lookup still
+  // names a tracker retiring in that cycle, so last cycle's retire pulses are kept for the S2 check.
+  logic [ NumWrTrk-1:0] wt_retired_s1;
+  logic [NumClfTrk-1:0] clf_retired_s1;
+  logic [ NumWrTrk-1:0] wt_retired_since_s1;
+  logic [NumClfTrk-1:0] clf_retired_since_s1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wt_retired_s1  <= '0;
+      clf_retired_s1 <= '0;
+    end else begin
+      wt_retired_s1  <= wt_retiring;
+      clf_retired_s1 <= clf_retiring;
+    end
+  end
+
+  assign wt_retired_since_s1 = wt_retiring | wt_retired_s1;
+  assign clf_retired_since_s1 = clf_retiring | clf_retired_s1;
+  assign s2_wt_match = wt_match_valid && !wt_retired_since_s1[wt_match_idx];
+  assign s2_wt_dropped = wt_match_valid && wt_retired_since_s1[wt_match_idx];
+  assign s2_clf_match = clf_match_valid && !clf_retired_since_s1[clf_match_idx];
+  assign s2_clf_dropped = clf_match_valid && clf_retired_since_s1[clf_match_idx];
 
   // Tracker requests for S3
   // A write tracker is asked for any uncached write, for a miss whose victim leaves with a message,

@@ -216,9 +216,6 @@ module iny_tag_decide
     leave_wait = WAIT_NONE;
     leave_wait_idx = '0;
     leave_chain = 1'b0;
-    ev_lookup = 1'b0;
-    ev_hit = 1'b0;
-    ev_miss = 1'b0;
     ev_eviction = 1'b0;
 
     if (valid) begin
@@ -230,9 +227,6 @@ module iny_tag_decide
 
           if (!link_active) begin
             // Link down: answer with an error and allocate nothing.
-            ev_lookup = 1'b1;
-            ev_hit = hit;
-            ev_miss = !hit;
             if (op.kind == LOP_READ) begin
               dop_valid = 1'b1;
               dop.kind  = DOP_ERROR_PORT;
@@ -281,8 +275,6 @@ module iny_tag_decide
             leave_wait = WAIT_NONE;
 
           end else if (op.kind == LOP_READ && hit) begin
-            ev_lookup = 1'b1;
-            ev_hit = 1'b1;
             plru_write = 1'b1;
             plru_way = hit_way;
             dop_valid = 1'b1;
@@ -290,8 +282,6 @@ module iny_tag_decide
             dop.way = hit_way;
 
           end else if (op.kind == LOP_WR_OWN && hit_owned) begin
-            ev_lookup = 1'b1;
-            ev_hit = 1'b1;
             way_write = 1'b1;
             way_index = hit_way;
             way_state = LINE_M;
@@ -308,8 +298,7 @@ module iny_tag_decide
               leave = LEAVE_PARK;
               leave_wait = WAIT_RT_FREE;
             end else begin
-              ev_lookup = 1'b1;
-              ev_hit = 1'b1;
+              ev_eviction = 1'b1;
               way_write = 1'b1;
               way_index = hit_way;
               way_state = LINE_P;
@@ -326,8 +315,6 @@ module iny_tag_decide
               leave = LEAVE_PARK;
               leave_wait = WAIT_RT_FREE;
             end else begin
-              ev_lookup = 1'b1;
-              ev_miss = 1'b1;
               rt_alloc_valid = 1'b1;
               rt_alloc.no_allocate = 1'b1;
               rt_alloc.opcode = D2H_RD_SHARED;
@@ -342,8 +329,6 @@ module iny_tag_decide
               leave = LEAVE_PARK;
               leave_wait = WAIT_WT_FREE;
             end else begin
-              ev_lookup = 1'b1;
-              ev_miss = 1'b1;
               ev_eviction = victim_present;
               tag_write = 1'b1;
               way_write = 1'b1;
@@ -406,9 +391,6 @@ module iny_tag_decide
                 leave = LEAVE_PARK;
                 leave_wait = WAIT_WT_FREE;
               end else begin
-                ev_lookup = 1'b1;
-                ev_hit = hit_clean;
-                ev_miss = !hit_clean;
                 ev_eviction = hit_clean;
                 way_write = hit_clean;
                 way_index = hit_way;
@@ -436,9 +418,6 @@ module iny_tag_decide
 
             end else begin
               // CLFlush. A clean copy under the silent policy is dropped here, and the write completes at its GO-I.
-              ev_lookup = 1'b1;
-              ev_hit = hit_clean;
-              ev_miss = !hit_clean;
               ev_eviction = hit_clean;
               way_write = hit_clean;
               way_index = hit_way;
@@ -510,7 +489,7 @@ module iny_tag_decide
             end else if (wt_is_dirty && !wt_pull_committed && !wt_data_left) begin
               wt_snoop_take_data = 1'b1;
               snoop_result.rsp   = RSP_I_FWD_M;
-            end else if (wt_is_evict && !wt_is_dirty) begin
+            end else if (wt_is_evict && !wt_is_dirty && !wt_pull_committed) begin
               snoop_result.rsp = RSP_I_HIT_SE;
             end
             if (wt_snoop_take_data) snoop_result.source = SNP_SRC_WRITE_TRACKER;
@@ -597,6 +576,13 @@ module iny_tag_decide
       endcase
     end
   end
+
+  // LOOKUP EVENTS
+  // Counted at the first S3 of an AXI op by the state found then, so a parked op that hits later
+  // stays counted as a miss.
+  assign ev_lookup = valid && (op.src == SRC_PORT) && !op.replay;
+  assign ev_hit = ev_lookup && hit;
+  assign ev_miss = ev_lookup && !hit;
 
   // STATE WORD WRITE
   always_comb begin
