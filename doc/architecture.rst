@@ -130,8 +130,8 @@ S2, compare
 S3, decision
   One decision and all writes: the state word with a bit mask (state and LRU bits), the tag row only when a way is
   allocated, tracker allocation, one data operation, a snoop result or a completion. S3 reads the live flags of the
-  tracker it matched. A write tracker that retired while the operation was in S2 or S3 is dropped from the match,
-  and an operation that had parked on it replays at once.
+  tracker it matched. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
+  from the match, and the operation replays at once.
 
 There is no bypass of the arrays. The set-hazard stall is what keeps the S1 read current.
 
