@@ -169,9 +169,10 @@ can hang, and medium where a message goes out that should not.
      - Snoops and installs take turns ahead of all other work, so a snoop
        waits at most one cycle for an install.
      - The snoop latency report of every scenario with snoops.
-       ``snoop_cached`` and ``rmw_snoop_latency`` stay within 16 cycles;
-       ``mixed_bw`` reaches 18 and is a known issue. No formal proof of the
-       bound yet.
+       ``mixed_bw`` (12 cycles), ``snoop_cached_1`` and ``rmw_snoop_lat_1``
+       stay within 16 cycles. Snoops that wait for a just-completed fill
+       (``snoop_fill_1``, ``go_snoop_r3``) reach 23 cycles and more, which
+       is a known issue. No formal proof of the bound yet.
    * - S1
      - The host sends GO-E and then a snoop for the same line, and the link
        layer presents the snoop before the GO. No internal rule can help,
