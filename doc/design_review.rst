@@ -11,6 +11,10 @@ that the interface specification states.
 Severity is high where data is lost, ownership is duplicated or the block
 can hang, and medium where a message goes out that should not.
 
+The last column names harness scenarios and test-list entries run by
+``make test``, tag pipeline unit tests, bound-checker assertions and the
+model-checking runs of ``make rumur``.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 38 8 32 16
