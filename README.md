@@ -110,5 +110,6 @@ clone `.ci/run` takes about 9 minutes on 2 cores and reports 140 passed, 0 faile
 | R in AR order across IDs | R returns in AR order on each port, which AXI allows but which lets a miss delay hits of other IDs. |
 | Fill buffer entry reuse | A read tracker retires at its install's S3 and the data bank reads its fill entry a few cycles later. A reused tracker could have new data written first. This needs a new host answer within the data-queue delay, far below the 200 ns minimum round trip, and no test reaches it. |
 | Timing and layout | `make synth` and `make pnr` are not built, so no figure exists for 425 MHz. Several paths added late (the install output register removed, the write-tracker offer withdrawn by a snoop in the same cycle) are untimed. |
-| `make coverage`, `make formal`, `make mutants` | Not built as make targets. Each fails with a plain message. A first mutant table and its scripts are in `dv/mutants/`. |
+| `make coverage`, `make formal`, `make mutants` | Not built as make targets. Each fails with a plain message. |
+| Mutant survivors | `dv/mutants/table.tsv` holds four planted and 30 drawn one-line faults (deliberate test bugs, applied to copies by `dv/mutants/run.sh`). Of the 28 run, 24 are killed. m04 survives because no test compares ERR_FIRST with the first error caused, m17 because no test chains three parked operations on one line and no assertion checks the replay CAM is one-hot, m22 because no write burst crosses two 1 KiB boundaries, and m24 because no test sends poisoned lines to snoops. m25 to m30 have not been run. |
 | Unit files past 600 lines | `iny_tag_bank.sv` and `iny_tag_decide.sv` are past the split guideline. |
