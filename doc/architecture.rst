@@ -197,6 +197,12 @@ A snoop decision in S3 and the issue of an evict request, or its pull commit, ne
 write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.
 Bogus on pull data is the tracker's data-left flag.
 
+A write-tracker request counts as issued only when the D2H scheduler takes it, which it does only with a credit in
+hand. Until then a snoop can still cancel it. To keep the take out of the snoop's cycle, the write-tracker unit drops
+its request valid in a cycle when a bank names the offered tracker. This is the one internal source whose valid may
+fall before it is taken, and the scheduler decides on each cycle's valid alone. A pull is committed when its data is
+read into the write-tracker unit's own output queue, which always sends it.
+
 Flow control and deadlock
 -------------------------
 
