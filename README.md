@@ -85,6 +85,7 @@ random initial state. A MISS is a measured figure and does not fail the run.
 | Snoop latency, no fill pending, maximum | `mixed_bw` | 12 cycles | 16, PASS |
 | Snoop latency, 99.9th percentile under the mixed load | `mixed_bw` | 11 cycles | 64, PASS |
 | Snoop latency, no fill pending, maximum, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 10 cycles | 16, PASS |
+| Snoop latency, no fill pending, maximum, mixed load with 200 ns write answers | `mixed_wr_200` | 17 cycles | 16, MISS |
 | Snoop latency, maximum, snoops aimed at pending fills | `snoop_fill_1` | 23 cycles | 16, MISS |
 | Hit burst into one port | `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
 
@@ -92,7 +93,7 @@ The harness counts a snoop as having no fill pending once the host has sent both
 read, so `snoop_fill_1` and `go_snoop_r3` also count snoops that legitimately wait for the install.
 
 `make test` also runs the scoreboard self-test (87 cases) and the tag pipeline unit testbench (10 tests). On a clean
-clone `.ci/run` takes about 9 minutes on 2 cores and reports 140 passed, 0 failed, with the two known failures below.
+clone `.ci/run` takes about 9 minutes on 2 cores and reports 141 passed, 0 failed, with the two known failures below.
 `make rumur` (outside CI) runs the protocol model (1,302,399 states, 93 s) and the pipeline model (522,799 states,
 71 s) clean.
 
@@ -104,6 +105,7 @@ clone `.ci/run` takes about 9 minutes on 2 cores and reports 140 passed, 0 faile
 | Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers at the required 200 to 900 ns write latency bound D2H write data to about 0.67 lines per cycle at best and 0.27 at the 550 ns mean (Little's law, design review R9). |
 | Mixed load, H2D half (target 80%) | Not reachable either: 40% dirty victims at 0.8 installs per cycle need about 0.28 write-tracker starts per cycle against the same bound of 0.27. Measured far lower (9.6%), because each port issues its line operations in order, so a weak write waiting for a write tracker holds the reads behind it. |
 | Snoop latency above 16 cycles when a fill has just completed (`snoop_fill_1`, `go_snoop_r3`) | A snoop that parks on a read tracker whose GO arrived waits for the install, which the specification allows. Its replay then competes with other woken operations of the line instead of at snoop priority, which adds 5 to 9 cycles. |
+| Snoop latency of 17 cycles in `mixed_wr_200` | One snoop with no fill pending took 17 cycles against 16. It has not been traced; set-hazard waits behind S1 to S3 are the likely cause. |
 | `reset_traffic_1`, `reset_traffic_2` fail (listed in `dv/tests/known_failures.txt`) | Reset and link-down in mid-traffic: the host model flags H2D ready and credit returns around the link_up edges, and the scoreboard flags operations accepted around recovery. Whether the block or the harness's timing of link activation is wrong is not settled yet. |
 | Tracker timeouts and orphaned trackers | Not built. TIMEOUT_TICK is stored and has no effect, so the late-answer rules (design review R6, S2, S3) are untested. |
 | DIRTY_LOST for M lines found by the recovery sweep | Not counted. DirtyEvict data lost by an abort is counted. |
