@@ -89,6 +89,7 @@ package iny_pkg;
   localparam int unsigned ReqSrcWb = NumBanks;  // D2H Req sources: banks 0..3, write trackers, maintenance
   localparam int unsigned ReqSrcMaint = NumBanks + 1;
   localparam int unsigned NumReqSrc = NumBanks + 2;
+  localparam int unsigned NumOpLanes = 2 * NumPorts;  // line-op lanes into each bank: read and write per port
   localparam int unsigned CmplSrcWb = NumBanks;  // completions: banks 0..3, two write-tracker lanes, maintenance
   localparam int unsigned CmplSrcMaint = NumBanks + 2;
   localparam int unsigned NumCmplSrc = NumBanks + 3;
@@ -369,8 +370,24 @@ package iny_pkg;
     line_addr_t line;
   } err_event_t;
 
+  // ECC ERROR INJECTION
+  localparam int unsigned StoredLineBits = LineBits + LineBits / 8;  // data bits then check bytes
+  localparam int unsigned StoredBitW = $clog2(StoredLineBits);
+
+  typedef struct packed {
+    logic arm;  // next matching data-array write is corrupted
+    logic two_bits;
+    logic match_location;
+    logic [StoredBitW-1:0] bit_a;
+    logic [StoredBitW-1:0] bit_b;
+    bank_t bank;
+    set_t set;
+    way_t way;
+  } ecc_inject_t;
+
   // CONTROL REGISTERS SEEN BY THE UNITS
   typedef struct packed {
+    ecc_inject_t ecc_inject;
     logic alloc_enable;
     logic rd_shared;
     clean_policy_e clean_policy;

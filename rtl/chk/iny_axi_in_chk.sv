@@ -113,7 +113,7 @@ bind iny_axi_in iny_axi_in_chk u_axi_in_chk (
     .bid            (bid),
     .bresp          (bresp),
     .lineop_valid   (out_valid),
-    .lineop_ready   (lineop.ready[Port]),
+    .lineop_ready   (out_ready),
     .lineop_op      (out_op),
     .weak_pending   (ord.weak_pending[Port]),
     .weak_recent    (weak_recent),

@@ -7,8 +7,8 @@ module iny_tag_chk
     input logic rst_n,
 
     // S0
-    input logic    [NumPorts-1:0] port_valid,
-    input logic    [NumPorts-1:0] port_ready,
+    input logic    [NumOpLanes-1:0] port_valid,
+    input logic    [NumOpLanes-1:0] port_ready,
     input logic                   rt_install_valid,
     input logic                   rt_install_ready,
     input logic                   snp_op_valid,

@@ -145,6 +145,7 @@ module iny_axi_in
   logic out_valid;
   line_op_t out_op;
   logic out_take;
+  logic out_ready;
   logic out_full;
   logic weak_issue_q;
   logic [1:0] weak_queued;
@@ -155,7 +156,7 @@ module iny_axi_in
   logic pick_write;
   lop_kind_e write_kind;
 
-  assign out_take = out_valid && lineop.ready[Port];
+  assign out_take = out_valid && out_ready;
   assign weak_recent = weak_issue_q || (weak_queued != '0);
   assign write_fenced = csr.ctrl.ordered_mask[Port][write_id] && (ord.weak_pending[Port] || weak_recent);
   assign write_eligible = write_valid && !write_fenced;
@@ -246,7 +247,22 @@ module iny_axi_in
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign lineop.valid[Port] = out_valid;
-  assign lineop.op[Port] = out_op;
+  // LANE STEERING
+  localparam int unsigned ReadLane = 2 * Port;
+  localparam int unsigned WriteLane = 2 * Port + 1;
+
+  bank_t out_bank;
+  logic out_is_read;
+
+  assign out_bank = bank_of(out_op.line);
+  assign out_is_read = (out_op.kind == LOP_READ);
+  assign out_ready = lineop.ready[out_bank][out_is_read ? ReadLane : WriteLane];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_lane
+    assign lineop.valid[b][ReadLane] = out_valid && out_is_read && (out_bank == bank_t'(b));
+    assign lineop.valid[b][WriteLane] = out_valid && !out_is_read && (out_bank == bank_t'(b));
+    assign lineop.op[b][ReadLane] = out_op;
+    assign lineop.op[b][WriteLane] = out_op;
+  end
 
 endmodule

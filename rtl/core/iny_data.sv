@@ -343,6 +343,7 @@ module iny_data
   end
 
   assign events.ecc_corrected = ecc_corrected;
+  assign events.ecc_injected = '0;
   assign events.err_valid[ErrSrcData] = err_valid;
   assign events.err[ErrSrcData] = err_event;
 

@@ -432,4 +432,10 @@ module iny_maint
     endcase
   end
 
+  // ECC injection acknowledge, consumed by the injection register
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ecc_injected;
+  assign unused_ecc_injected = |events.ecc_injected;
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

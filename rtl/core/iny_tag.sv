@@ -16,21 +16,6 @@ module iny_tag
     iny_event_if.bank  events
 );
 
-  // PORT STEERING
-  bank_t port_bank[NumPorts];
-  logic [NumBanks-1:0][NumPorts-1:0] bank_port_valid;
-  logic [NumBanks-1:0][NumPorts-1:0] bank_port_ready;
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic [NumBanks-1:0] ready_by_bank;
-    assign port_bank[p] = bank_of(lineop.op[p].line);
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      assign bank_port_valid[b][p] = lineop.valid[p] && (port_bank[p] == bank_t'(b));
-      assign ready_by_bank[b] = bank_port_ready[b][p];
-    end
-    assign lineop.ready[p] = |ready_by_bank;
-  end
-
   // BANKS
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic cmpl_valid;
@@ -41,9 +26,9 @@ module iny_tag
     ) u_bank (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .port_valid           (bank_port_valid[b]),
-        .port_op              (lineop.op),
-        .port_ready           (bank_port_ready[b]),
+        .port_valid           (lineop.valid[b]),
+        .port_op              (lineop.op[b]),
+        .port_ready           (lineop.ready[b]),
         .dop_valid            (dataop.valid[b]),
         .dop                  (dataop.op[b]),
         .dop_credit           (dataop.credit[b]),

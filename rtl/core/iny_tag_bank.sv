@@ -9,9 +9,9 @@ module iny_tag_bank
     input logic rst_n,
 
     // line operations, lanes already steered to this bank
-    input  logic     [NumPorts-1:0] port_valid,
-    input  line_op_t                port_op   [NumPorts],
-    output logic     [NumPorts-1:0] port_ready,
+    input  logic     [NumOpLanes-1:0] port_valid,
+    input  line_op_t                  port_op   [NumOpLanes],
+    output logic     [NumOpLanes-1:0] port_ready,
 
     // data bank queue
     output logic     dop_valid,
@@ -162,8 +162,8 @@ module iny_tag_bank
   logic install_ok;
   logic snoop_ok;
   logic maint_ok;
-  logic [NumPorts-1:0] port_ok;
-  logic [NumPorts-1:0] port_grant;
+  logic [NumOpLanes-1:0] port_ok;
+  logic [NumOpLanes-1:0] port_grant;
   logic pick_valid;
   bank_op_t pick_op;
 
@@ -237,7 +237,7 @@ module iny_tag_bank
       maint_op.set[0]
   )));
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port_ok
+  for (genvar p = 0; p < NumOpLanes; p++) begin : g_port_ok
     set_t port_set;
     assign port_set = set_of(port_op[p].line);
     assign port_ok[p] = port_valid[p] && !set_busy(
@@ -265,7 +265,7 @@ module iny_tag_bank
   end
 
   iny_rr_arb #(
-      .Width(NumPorts)
+      .Width(NumOpLanes)
   ) u_port_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -283,7 +283,7 @@ module iny_tag_bank
   always_comb begin
     port_pick_op = '0;
     port_pick_op.src = SRC_PORT;
-    for (int p = 0; p < NumPorts; p++) begin
+    for (int p = 0; p < NumOpLanes; p++) begin
       if (port_grant[p]) begin
         port_pick_op.kind = port_op[p].kind;
         port_pick_op.line = port_op[p].line;

@@ -12,11 +12,12 @@ interface iny_event_if;
 
   // errors
   logic [NumBanks-1:0] ecc_corrected;
+  logic [NumBanks-1:0] ecc_injected;  // the armed injection was applied
   logic [NumErrSrc-1:0] err_valid;
   err_event_t err[NumErrSrc];
 
   modport bank(output lookup, output hit, output miss, output eviction);
-  modport databank(output ecc_corrected, output err_valid, output err);
+  modport databank(output ecc_corrected, output ecc_injected, output err_valid, output err);
   modport source(output snoop, output pull, output err_valid, output err);
   modport maint(
       input lookup,
@@ -26,6 +27,7 @@ interface iny_event_if;
       input snoop,
       input pull,
       input ecc_corrected,
+      input ecc_injected,
       input err_valid,
       input err
   );

@@ -470,6 +470,10 @@ module tb_iny_tag;
     return inst;
   endfunction
 
+  function automatic int op_lane(int port, line_op_t op);
+    return 2 * port + ((op.kind == LOP_READ) ? 0 : 1);
+  endfunction
+
   task automatic drive();
     // control
     csr.ctrl = ctrl;
@@ -478,13 +482,16 @@ module tb_iny_tag;
     csr.flush_hold = 1'b0;
 
     // ports
+    lineop.valid = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int l = 0; l < NumOpLanes; l++) lineop.op[b][l] = '0;
+    end
     for (int p = 0; p < NumPorts; p++) begin
       if (running && port_q[p].size() != 0 && ops[port_q[p][0]].not_before <= cycle) begin
-        lineop.valid[p] = 1'b1;
-        lineop.op[p] = ops[port_q[p][0]].op;
-      end else begin
-        lineop.valid[p] = 1'b0;
-        lineop.op[p] = '0;
+        int id = port_q[p][0];
+        int lane = op_lane(p, ops[id].op);
+        lineop.valid[ops[id].bank][lane] = 1'b1;
+        lineop.op[ops[id].bank][lane] = ops[id].op;
       end
     end
 
@@ -1611,9 +1618,15 @@ module tb_iny_tag;
 
     // handshakes
     for (int b = 0; b < NumBanks; b++) s0_id[b][c%4] = -1;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int l = 0; l < NumOpLanes; l++) begin
+        if (lineop.ready[b][l] && !lineop.valid[b][l]) err($sformatf("bank %0d lane %0d: ready without valid", b, l));
+      end
+    end
     for (int p = 0; p < NumPorts; p++) begin
-      if (lineop.ready[p] && !lineop.valid[p]) err($sformatf("port %0d: ready without valid", p));
-      if (lineop.valid[p] && lineop.ready[p]) begin
+      int head_bank = (port_q[p].size() != 0) ? ops[port_q[p][0]].bank : 0;
+      int head_lane = (port_q[p].size() != 0) ? op_lane(p, ops[port_q[p][0]].op) : 0;
+      if (port_q[p].size() != 0 && lineop.valid[head_bank][head_lane] && lineop.ready[head_bank][head_lane]) begin
         int id = port_q[p].pop_front();
         int b = ops[id].bank;
         if (s0_id[b][c%4] >= 0) err($sformatf("bank %0d: two port ops granted in one cycle", b));
