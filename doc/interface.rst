@@ -1477,6 +1477,13 @@ Register map
      - [2]
      - RO, pin
      - ``LINK_UP``. The ``link_up`` pin, registered once.
+   * - 0x034
+     - ORPHAN_COUNT
+     - [8:0]
+     - RO, 0
+     - ``COUNT``. Trackers now orphaned by a timeout: read, write and
+       CLFlush trackers and the CacheFlushed request. An orphan leaves the
+       count when its late message arrives or at recovery.
    * - 0x040
      - ERR_FIRST_CLASS
      - [3:0]
@@ -1519,6 +1526,56 @@ Register map
      - [9:0]
      - RW, 0
      - Bit n lets ``IRQ_STATUS`` bit n drive ``irq``.
+   * - 0x060
+     - ECC_INJECT_CTRL
+     - [0]
+     - W1S, 0
+     - ``ARM``. Writing 1 arms a one-shot injection into the next data-array
+       line write that matches. The bit reads 1 until that write, then 0.
+       Writing 0 has no effect, and a write with ``ARM`` at 1 while armed
+       changes nothing.
+   * -
+     -
+     - [1]
+     - RW, 0
+     - ``TWO_BITS``. 0 flips ``BIT_A`` only, 1 flips ``BIT_A`` and
+       ``BIT_B``.
+   * -
+     -
+     - [2]
+     - RW, 0
+     - ``MATCH_LOC``. 0 takes the next line write in any bank. 1 takes only
+       a write to ``BANK``, ``SET`` and ``WAY`` of ``ECC_INJECT_LOC``.
+   * - 0x064
+     - ECC_INJECT_BITS
+     - [9:0]
+     - RW, 0
+     - ``BIT_A``. Bit of the stored line to flip. Bits 0 to 511 are data
+       (word w holds bits 64w to 64w+63), and bits 512 to 575 are check
+       bits (the check byte of word w is 512+8w to 512+8w+7). Values above
+       575 flip nothing.
+   * -
+     -
+     - [25:16]
+     - RW, 0
+     - ``BIT_B``. Second bit, flipped when ``TWO_BITS`` is 1. Equal to
+       ``BIT_A`` it flips nothing more.
+   * - 0x068
+     - ECC_INJECT_LOC
+     - [7:0]
+     - RW, 0
+     - ``SET``. Set within the bank (the full build uses [7:0], the 256 KiB
+       build [5:0]).
+   * -
+     -
+     - [19:16]
+     - RW, 0
+     - ``WAY``.
+   * -
+     -
+     - [25:24]
+     - RW, 0
+     - ``BANK``.
    * - 0x080 + 4n
      - ERR_COUNT0 .. ERR_COUNT9
      - [31:0]
