@@ -808,6 +808,32 @@ std::vector<Case> legal_cases() {
                      t.flush_all();
                    }});
 
+
+  // ECC and timeouts seen by the harness
+  cases.push_back({"double-bit error on a cached line, hit answers SLVERR", nullptr, [](Bench &t) {
+                     t.read_miss(0, 1, X, 3, go_state::E);
+                     t.sb().poison_line(X, t.now());
+                     t.ar(1, 2, X << 6);
+                     t.r(1, 2, Line{}, axi_resp::SLVERR);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"double-bit error on a dirty victim, DirtyEvict data poisoned", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(5));
+                     t.sb().poison_line(X, t.now());
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 21);
+                     t.data(21, X, pattern(5), kAll, false, true);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"CacheFlushed orphaned, later requests allowed", nullptr, [](Bench &t) {
+                     t.req(d2h_req::CacheFlushed, kCqidCacheFlushed, 0);
+                     t.wait(600);
+                     t.sb().cache_flushed_orphaned(t.now());
+                     t.read_miss(0, 1, Y, 2, go_state::I);
+                   }});
+
   return cases;
 }
 
@@ -1181,6 +1207,30 @@ std::vector<Case> illegal_cases() {
                      t.req(d2h_req::CleanEvictNoData, kW0, X);
                    },
                    SbConfig{false, 2, {0, 0, 0, 0}, 32}});
+
+
+  cases.push_back({"poisoned cached line read with OKAY", "read of a poisoned line returned OKAY", [](Bench &t) {
+                     t.read_miss(0, 1, X, 3, go_state::E);
+                     t.sb().poison_line(X, t.now());
+                     t.ar(1, 2, X << 6);
+                     t.r(1, 2, t.host(X));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"poisoned victim leaves without poison", "without poison", [](Bench &t) {
+                     dirty_line(t, X, pattern(6));
+                     t.sb().poison_line(X, t.now());
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 22);
+                     t.data(22, X, pattern(6));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"request behind a CacheFlushed that is still open", "between CacheFlushed and its GO-I",
+                   [](Bench &t) {
+                     t.req(d2h_req::CacheFlushed, kCqidCacheFlushed, 0);
+                     t.read_miss(0, 1, Y, 2, go_state::I);
+                   }});
 
   return cases;
 }

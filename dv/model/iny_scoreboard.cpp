@@ -111,6 +111,22 @@ void ScoreboardCore::set_settings(const Settings &settings, uint64_t cycle) {
   settings_.set(settings, cycle);
 }
 
+// The line stays poisoned until a full-line write or until it leaves the block.
+void ScoreboardCore::poison_line(uint64_t line, uint64_t cycle) {
+  LineRecord &rec = record(line);
+  if (rec.state.may == kHoldI) return;
+  rec.state.poison = Tri::Yes;
+  if (rec.state.evict) rec.state.evict_poison = Tri::Yes;
+  rec.poisoned_until = std::max(rec.poisoned_until, cycle);
+  rec.marks.push_back({ErrorMark::Poison, cycle, Line{}});
+}
+
+void ScoreboardCore::cache_flushed_orphaned(uint64_t cycle) {
+  now_ = std::max(now_, cycle);
+  flush_open_ = false;
+  trackers_[kCqidCacheFlushed].busy = false;
+}
+
 // Ages hold while the tick is 0, so a tracker allocated under an earlier
 // nonzero tick can still time out inside the window.
 bool ScoreboardCore::timeouts_in(uint64_t, uint64_t to) const {
@@ -767,6 +783,10 @@ void Scoreboard::set_timeout_tick(uint32_t tick, uint64_t cycle) {
   next.timeout_tick = tick;
   core_->set_settings(next, cycle);
 }
+
+void Scoreboard::poison_line(uint64_t line, uint64_t cycle) { core_->poison_line(line, cycle); }
+
+void Scoreboard::cache_flushed_orphaned(uint64_t cycle) { core_->cache_flushed_orphaned(cycle); }
 
 void Scoreboard::final_check(LineSource host_line) { core_->final_check(host_line); }
 int Scoreboard::errors() const { return core_->errors(); }

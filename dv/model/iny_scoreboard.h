@@ -231,6 +231,12 @@ class Scoreboard {
   void set_alloc_enable(bool enable, uint64_t cycle);
   void set_timeout_tick(uint32_t tick, uint64_t cycle);
 
+  // A double-bit error injected into the stored copy of a held line poisons it from this cycle.
+  void poison_line(uint64_t line, uint64_t cycle);
+
+  // A timed-out CacheFlushed ends the flush, so requests may follow it before any GO-I.
+  void cache_flushed_orphaned(uint64_t cycle);
+
   // End of test, after the drain and a whole-cache flush
   void final_check(LineSource host_line);
 

@@ -167,6 +167,8 @@ class ScoreboardCore {
   void link_active(uint64_t cycle);
   void link_down(uint64_t cycle);
   void set_settings(const Settings &settings, uint64_t cycle);
+  void poison_line(uint64_t line, uint64_t cycle);
+  void cache_flushed_orphaned(uint64_t cycle);
   const Settings &settings() const { return settings_.now(); }
   void final_check(const LineSource &host_line);
 

@@ -1,6 +1,8 @@
 #include "iny_host.h"
 
 #include <algorithm>
+#include <cstdlib>
+#include <string>
 
 #include "iny_scoreboard.h"
 
@@ -36,12 +38,80 @@ const char *req_name(uint32_t op) {
   return op < 13 ? names[op] : "illegal";
 }
 
+const char *const kFaultClasses[] = {"GO", "WritePull", "GO_WritePull", "GO_WritePull_Drop",
+                                     "GO_ERR_WritePull", "Fast_GO_WritePull", "ExtCmp", "Data"};
+const char *const kGoStates[] = {"I", "S", "E", "M", "Err"};
+
 }  // namespace
+
+// FAULT OPTIONS
+std::vector<HostFault> &host_fault_defaults() {
+  static std::vector<HostFault> faults;
+  return faults;
+}
+
+bool parse_host_fault(const char *text, HostFault *out) {
+  HostFault fault;
+  std::vector<std::string> fields;
+  std::string field;
+  for (const char *c = text;; ++c) {
+    if (*c == ':' || *c == 0) {
+      fields.push_back(field);
+      field.clear();
+      if (*c == 0) break;
+    } else {
+      field += *c;
+    }
+  }
+  if (fields.size() < 2) return false;
+  if (fields[0] == "drop")
+    fault.action = FaultAction::Drop;
+  else if (fields[0] == "delay")
+    fault.action = FaultAction::Delay;
+  else if (fields[0] == "dup")
+    fault.action = FaultAction::Duplicate;
+  else
+    return false;
+
+  // GO takes an optional state, GO-M for example
+  fault.message = -1;
+  const std::string &name = fields[1];
+  for (int i = 0; i <= kFaultData; ++i)
+    if (name == kFaultClasses[i]) fault.message = i;
+  if (name.compare(0, 3, "GO-") == 0) {
+    for (uint32_t state = 0; state <= iny::go_state::Err; ++state)
+      if (name.substr(3) == kGoStates[state]) {
+        fault.message = iny::h2d_rsp::GO;
+        fault.go_state = static_cast<int>(state);
+      }
+  }
+  if (fault.message < 0) return false;
+
+  for (size_t i = 2; i < fields.size(); ++i) {
+    const size_t eq = fields[i].find('=');
+    if (eq == std::string::npos) return false;
+    const std::string key = fields[i].substr(0, eq);
+    const long long value = strtoll(fields[i].c_str() + eq + 1, nullptr, 0);
+    if (key == "cqid")
+      fault.cqid = static_cast<int>(value);
+    else if (key == "count")
+      fault.count = static_cast<int>(value);
+    else if (key == "delay")
+      fault.delay = static_cast<uint64_t>(value);
+    else
+      return false;
+  }
+  if (fault.action != FaultAction::Drop && fault.delay == 0)
+    fault.delay = fault.action == FaultAction::Delay ? 2000 : 16;
+  *out = fault;
+  return true;
+}
 
 HostModel::HostModel(Dut &dut, Scoreboard &scoreboard, uint64_t seed)
     : dut_(dut), scoreboard_(scoreboard), rng_(seed ^ 0x5eed0f4057ull), seed_(seed) {
   requests_.resize(iny::kCqidCacheFlushed + 1);
   recent_.reserve(8192);
+  faults = host_fault_defaults();
 }
 
 // MEMORY IMAGE
@@ -108,17 +178,17 @@ void HostModel::note_recent(uint64_t line_addr, uint64_t cycle) {
 
 bool HostModel::idle() const {
   if (!sweep_.empty() || !pulls_.empty() || !snoops_.empty() || !rsp_q_.empty() || !data_q_.empty() ||
-      !req_q_.empty() || !timed_.empty() || !blocked_.empty())
+      !req_q_.empty() || !timed_.empty() || !blocked_.empty() || !delayed_.empty())
     return false;
   for (const Request &r : requests_)
-    if (r.busy) return false;
+    if (r.busy && !r.abandoned) return false;
   return true;
 }
 
 void HostModel::check_drained(uint64_t cycle) {
   for (uint32_t cqid = 0; cqid < requests_.size(); ++cqid) {
     const Request &r = requests_[cqid];
-    if (r.busy)
+    if (r.busy && !r.abandoned)
       errors().fail(cycle, "host", "%s cqid %u line 0x%llx still open at the end", req_name(r.op),
                     cqid, static_cast<unsigned long long>(r.line));
   }
@@ -155,6 +225,7 @@ void HostModel::link_lost(uint64_t cycle) {
   snoops_.clear();
   while (!timed_.empty()) timed_.pop();
   blocked_.clear();
+  delayed_.clear();
   held_.clear();
   sweep_.clear();
   recent_.clear();
@@ -266,9 +337,9 @@ bool HostModel::release_answer(uint64_t line_addr, uint64_t at) {
 }
 
 void HostModel::note(uint64_t cycle, Link channel, uint32_t opcode, uint32_t id, uint64_t line_addr,
-                     bool bogus, const uint8_t *data) {
+                     bool bogus, const uint8_t *data, bool poison) {
   if (!record) return;
-  LinkEvent e{cycle, channel, opcode, id, line_addr, bogus, {}};
+  LinkEvent e{cycle, channel, opcode, id, line_addr, bogus, poison, {}};
   if (data) memcpy(e.data, data, kLineBytes);
   events.push_back(e);
 }
@@ -392,8 +463,108 @@ bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
 }
 
 void HostModel::queue_rsp(uint32_t opcode, uint32_t cqid, uint32_t go_state, uint32_t uqid) {
-  rsp_q_.push_back({opcode, cqid, go_state, uqid, requests_[cqid].gen});
+  const RspMsg msg{opcode, cqid, go_state, uqid, requests_[cqid].gen};
+  HostFault *fault = match_fault(static_cast<int>(opcode), go_state, cqid);
+  if (fault && fault->action == FaultAction::Drop) {
+    abandon(cqid, uqid);
+    return;
+  }
+  if (fault && fault->action == FaultAction::Delay) {
+    delayed_.push_back({now_ + fault->delay, false, msg, DataMsg{}});
+    return;
+  }
+  rsp_q_.push_back(msg);
   ++rsp_queued_;
+  if (fault) {
+    RspMsg copy = msg;
+    copy.extra = true;
+    delayed_.push_back({now_ + fault->delay, false, copy, DataMsg{}});
+  }
+}
+
+void HostModel::queue_data(const DataMsg &msg) {
+  HostFault *fault = match_fault(kFaultData, 0, msg.cqid);
+  if (fault && fault->action == FaultAction::Drop) {
+    abandon(msg.cqid, 0);
+    return;
+  }
+  if (fault && fault->action == FaultAction::Delay) {
+    delayed_.push_back({now_ + fault->delay, true, RspMsg{}, msg});
+    return;
+  }
+  data_q_.push_back(msg);
+  if (fault) {
+    DataMsg copy = msg;
+    copy.extra = true;
+    delayed_.push_back({now_ + fault->delay, true, RspMsg{}, copy});
+  }
+}
+
+// FAULTS
+HostFault *HostModel::match_fault(int message, uint32_t go_state, uint32_t cqid) {
+  for (HostFault &f : faults) {
+    if (f.count == 0 || f.message != message) continue;
+    if (message == iny::h2d_rsp::GO && f.go_state >= 0 && static_cast<uint32_t>(f.go_state) != go_state)
+      continue;
+    if (f.cqid >= 0 && static_cast<uint32_t>(f.cqid) != cqid) continue;
+    if (f.count > 0) --f.count;
+    ++f.caught;
+    INY_TRACE("%llu host fault %d on class %d cqid %u\n", static_cast<unsigned long long>(now_),
+              static_cast<int>(f.action), message, cqid);
+    return &f;
+  }
+  return nullptr;
+}
+
+int HostModel::faults_caught() const {
+  int caught = 0;
+  for (const HostFault &f : faults) caught += f.caught;
+  return caught;
+}
+
+// A dropped message leaves its request open in the block until recovery, so the host stops
+// waiting for it. A dropped pull owes no data.
+void HostModel::abandon(uint32_t cqid, uint32_t uqid) {
+  Request &r = requests_[cqid];
+  r.abandoned = true;
+  auto pull = pulls_.find(uqid);
+  if (uqid && pull != pulls_.end() && pull->second.cqid == cqid) {
+    LineInfo &li = info(pull->second.line);
+    if (li.pull == uqid) li.pull = 0;
+    pulls_.erase(pull);
+    --stats.pulls;
+  }
+}
+
+void HostModel::release_delayed(uint64_t cycle) {
+  std::stable_sort(delayed_.begin(), delayed_.end(),
+                   [](const Delayed &a, const Delayed &b) { return a.at < b.at; });
+  while (!delayed_.empty() && delayed_.front().at <= cycle) {
+    const Delayed d = delayed_.front();
+    delayed_.erase(delayed_.begin());
+    if (d.data) {
+      data_q_.push_back(d.payload);
+    } else {
+      rsp_q_.push_back(d.rsp);
+      ++rsp_queued_;
+    }
+  }
+}
+
+void HostModel::send_raw_rsp(uint32_t opcode, uint32_t cqid, uint32_t go_state, uint32_t uqid) {
+  RspMsg msg{opcode, cqid, go_state, uqid, 0};
+  msg.extra = true;
+  rsp_q_.push_back(msg);
+  ++rsp_queued_;
+}
+
+void HostModel::send_raw_data(uint32_t cqid, const uint8_t *data, bool poison) {
+  DataMsg msg{};
+  msg.cqid = cqid;
+  memcpy(msg.data, data, kLineBytes);
+  msg.poison = poison;
+  msg.extra = true;
+  data_q_.push_back(msg);
 }
 
 void HostModel::queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
@@ -432,7 +603,7 @@ void HostModel::run_event(const Timed &t, uint64_t cycle) {
       memcpy(msg.data, r.data, kLineBytes);
       msg.poison = r.poison;
       msg.gen = r.gen;
-      data_q_.push_back(msg);
+      queue_data(msg);
       break;
     }
     case EV_EXTCMP:
@@ -705,8 +876,9 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       if (msg.opcode == iny::h2d_rsp::GO) ++stats.go_states[msg.go_state & 7];
       INY_TRACE("%llu h2d_rsp%d op %u cqid %u go %u uqid %u\n", static_cast<unsigned long long>(cycle),
                 lane, msg.opcode, msg.cqid, msg.go_state, msg.uqid);
-      note(cycle, Link::H2dRsp, msg.opcode, msg.cqid, requests_[msg.cqid].line);
-      on_h2d_rsp(msg, cycle);
+      note(cycle, Link::H2dRsp, msg.opcode, msg.cqid,
+           msg.cqid < requests_.size() ? requests_[msg.cqid].line : 0);
+      if (!msg.extra) on_h2d_rsp(msg, cycle);
     }
     rsp_shown_ = 0;
   }
@@ -728,10 +900,13 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     INY_TRACE("%llu h2d_data cqid %u poison %d\n", static_cast<unsigned long long>(cycle), msg.cqid,
               msg.poison);
     if (cycle >= window_start && cycle < window_end) ++window_h2d;
-    Request &r = requests_[msg.cqid];
-    note(cycle, Link::H2dData, 0, msg.cqid, r.line, false, msg.data);
-    if (r.busy && r.gen == msg.gen) r.data_done = true;
-    message_done(msg.cqid, msg.gen, cycle);
+    const uint64_t owner = msg.cqid < requests_.size() ? requests_[msg.cqid].line : 0;
+    note(cycle, Link::H2dData, 0, msg.cqid, owner, false, msg.data, msg.poison);
+    if (!msg.extra) {
+      Request &r = requests_[msg.cqid];
+      if (r.busy && r.gen == msg.gen) r.data_done = true;
+      message_done(msg.cqid, msg.gen, cycle);
+    }
   }
 
   // H2D Req
@@ -908,7 +1083,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       auto snp = snoops_.find(rec.uqid);
       const bool snoop_data = pull == pulls_.end() && snp != snoops_.end();
       const uint64_t owner = pull != pulls_.end() ? pull->second.line : (snoop_data ? snp->second.line : 0);
-      note(cycle, Link::D2hData, snoop_data, rec.uqid, owner, rec.bogus, rec.data);
+      note(cycle, Link::D2hData, snoop_data, rec.uqid, owner, rec.bogus, rec.data, rec.poison);
     }
     on_d2h_data(rec.uqid, rec.data, rec.byte_en, rec.bogus, rec.poison, cycle);
     data_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));
@@ -944,6 +1119,7 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
   }
 
   // answers
+  now_ = cycle;
   const size_t retry = blocked_.size();
   for (size_t i = 0; i < retry; ++i) {
     const Timed ev = blocked_.front();
@@ -957,6 +1133,7 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
   }
   pick_snoop(cycle);
   sweep_step();
+  release_delayed(cycle);
 
   // H2D Rsp, two lanes under one ready
   if (!rsp_shown_ && !rsp_q_.empty() && h2d_rsp_credits_ > 0 && cycle >= rsp_hold_until_ &&

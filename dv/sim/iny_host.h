@@ -63,6 +63,25 @@ struct HostKnobs {
   bool pull_behind_snoop = false; // answer an evict while a snoop of its line is still open
 };
 
+// H2D message faults. A fault catches one message class (an H2D Rsp opcode, or H2D Data), for GO
+// optionally one state, on one CQID or on any.
+enum class FaultAction : uint8_t { Drop, Delay, Duplicate };
+constexpr int kFaultData = 7;  // message class of H2D Data, after the seven H2D Rsp opcodes
+
+struct HostFault {
+  FaultAction action = FaultAction::Drop;
+  int message = 0;                // H2D Rsp opcode or kFaultData
+  int go_state = -1;              // GO only, negative for every state
+  int cqid = -1;                  // negative for every CQID
+  int count = 1;                  // messages still to catch, negative for all
+  uint64_t delay = 0;             // Delay: extra cycles, Duplicate: cycles between the copies
+  int caught = 0;
+};
+
+// Parses ACTION:CLASS[:cqid=N][:count=N][:delay=N], for example delay:GO-M:count=1:delay=900.
+bool parse_host_fault(const char *text, HostFault *out);
+std::vector<HostFault> &host_fault_defaults();  // faults given on the command line
+
 // Link messages kept for directed checks when HostModel::record is set.
 enum class Link : uint8_t { D2hReq, D2hRsp, D2hData, H2dReq, H2dRsp, H2dData };
 
@@ -73,6 +92,7 @@ struct LinkEvent {
   uint32_t id;                    // CQID or UQID
   uint64_t line;
   bool bogus;
+  bool poison;
   uint8_t data[kLineBytes];
 };
 
@@ -121,6 +141,15 @@ class HostModel {
   void hold_h2d_rsp(uint64_t until) { rsp_hold_until_ = until; }
   std::vector<LinkEvent> events;
   bool record = false;
+
+  // faults and raw messages
+  void add_fault(const HostFault &fault) { faults.push_back(fault); }
+  void clear_faults() { faults.clear(); }
+  int faults_caught() const;
+  void send_raw_rsp(uint32_t opcode, uint32_t cqid, uint32_t go_state, uint32_t uqid);
+  void send_raw_data(uint32_t cqid, const uint8_t *data, bool poison);
+  size_t delayed_messages() const { return delayed_.size(); }
+  std::vector<HostFault> faults;
   void print_state(FILE *out) const;
 
   HostKnobs knobs;
@@ -147,6 +176,7 @@ class HostModel {
     bool poison = false;
     bool pull_error = false;      // weak write: GO_ERR_WritePull after its ExtCmp
     bool taken = false;           // evict: a snoop took the line first
+    bool abandoned = false;       // a message was dropped, so the request never completes here
   };
   struct Pull {
     uint32_t cqid;
@@ -187,12 +217,20 @@ class HostModel {
   struct RspMsg {
     uint32_t opcode, cqid, go_state, uqid;
     uint64_t gen;
+    bool extra = false;           // duplicate or raw message, not counted against the request
   };
   struct DataMsg {
     uint32_t cqid;
     uint8_t data[kLineBytes];
     bool poison;
     uint64_t gen;
+    bool extra = false;
+  };
+  struct Delayed {
+    uint64_t at;
+    bool data;
+    RspMsg rsp;
+    DataMsg payload;
   };
   struct SnoopMsg {
     uint32_t uqid, op;
@@ -210,6 +248,10 @@ class HostModel {
   bool answer_read(uint32_t cqid, uint64_t cycle);
   bool answer_write(uint32_t cqid, uint64_t cycle);
   void queue_rsp(uint32_t opcode, uint32_t cqid, uint32_t go_state, uint32_t uqid);
+  void queue_data(const DataMsg &msg);
+  HostFault *match_fault(int message, uint32_t go_state, uint32_t cqid);
+  void abandon(uint32_t cqid, uint32_t uqid);
+  void release_delayed(uint64_t cycle);
   void queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i);
   void message_done(uint32_t cqid, uint64_t gen, uint64_t cycle);
   void release(uint32_t cqid);
@@ -225,7 +267,7 @@ class HostModel {
   void finish_snoop(uint32_t uqid);
   void apply(uint64_t line, const uint8_t *data, uint64_t be);
   void note(uint64_t cycle, Link channel, uint32_t opcode, uint32_t id, uint64_t line,
-            bool bogus = false, const uint8_t *data = nullptr);
+            bool bogus = false, const uint8_t *data = nullptr, bool poison = false);
 
   Dut &dut_;
   Scoreboard &scoreboard_;
@@ -244,6 +286,8 @@ class HostModel {
   std::deque<uint64_t> rsp_owed_, data_owed_;  // H2D transfers whose credit is still due
   uint64_t last_progress_ = 0;
   uint64_t gen_ = 1;
+  uint64_t now_ = 0;
+  std::vector<Delayed> delayed_;
 
   std::unordered_map<uint64_t, std::array<uint8_t, kLineBytes>> memory_;
   std::unordered_map<uint64_t, LineInfo> lines_;

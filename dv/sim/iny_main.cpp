@@ -9,7 +9,10 @@ void usage() {
   printf(
       "usage: iny_sim --scenario NAME [--seed N] [--host-lat-ns X] [--host-wr-lat-ns X]\n"
       "               [--snoop-rate F] [--cycles N] [--ports N] [--measure bw]\n"
-      "               [--watchdog N] [--verbose N] [+verilator+rand+reset+2]\n");
+      "               [--watchdog N] [--verbose N] [--h2d-fault ACTION:CLASS[:cqid=N][:count=N][:delay=N]]\n"
+      "               [+verilator+rand+reset+2]\n"
+      "  --h2d-fault drops (drop), delays (delay) or duplicates (dup) H2D messages of one class: an H2D Rsp\n"
+      "  opcode, GO-I to GO-Err for one GO state, or Data. count=-1 catches every one. May be repeated.\n");
   list_scenarios(stdout);
 }
 
@@ -53,6 +56,14 @@ int main(int argc, char **argv) {
       options.measure_bw = true;
     } else if (!strcmp(arg, "--watchdog")) {
       options.watchdog = strtoull(need(), nullptr, 0);
+    } else if (!strcmp(arg, "--h2d-fault")) {
+      HostFault fault;
+      const char *text = need();
+      if (!parse_host_fault(text, &fault)) {
+        fprintf(stderr, "iny_sim: bad --h2d-fault %s\n", text);
+        return 2;
+      }
+      host_fault_defaults().push_back(fault);
     } else if (!strcmp(arg, "--verbose")) {
       options.verbose = atoi(need());
     } else if (!strcmp(arg, "--help") || !strcmp(arg, "-h")) {

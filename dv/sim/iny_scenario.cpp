@@ -6,6 +6,7 @@
 #include <memory>
 
 #include "iny_directed.h"
+#include "iny_err_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -464,6 +465,8 @@ void setup_directed_only(Context &, Bench &b) { setup_directed(b); }
 
 void configure_clean_evict(Context &, CsrSettings &csr) { csr.clean_policy = 2; }
 
+void setup_err_only(Context &, Bench &b) { setup_err_directed(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -517,6 +520,66 @@ const std::vector<Scenario> &scenarios() {
        setup_directed_only, directed(body_link_down_slverr)},
       {"rmw_snoop_latency", "snoop latency beside partial ownership writes to M lines", 0, 0.0, nullptr,
        setup_directed_only, directed(body_rmw_snoop_latency)},
+      {"timeout_rd_any", "RdAny whose GO never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_rd_any)},
+      {"timeout_rd_shared", "RdShared whose GO never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_rd_shared)},
+      {"timeout_rd_own", "RdOwn whose GO never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_rd_own)},
+      {"timeout_rd_own_nodata", "RdOwnNoData whose GO never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_rd_own_nodata)},
+      {"timeout_strong_write", "ItoMWr whose GO_WritePull never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_strong_write)},
+      {"timeout_weak_write", "WOWrInvF whose ExtCmp never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_weak_write)},
+      {"timeout_clflush", "CLFlush whose GO-I never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_clflush)},
+      {"timeout_cache_flushed", "CacheFlushed whose GO-I never comes", 0, 0.0, nullptr,
+       setup_err_only, directed(body_timeout_cache_flushed)},
+      {"late_go_m", "GO-M after the timeout of a partial ownership write", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_m)},
+      {"late_go_e", "GO-E after the timeout of a read", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_e)},
+      {"late_go_s", "GO-S after the timeout of a read", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_s)},
+      {"late_go_i", "GO-I after the timeout of a read", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_i)},
+      {"late_go_err", "GO-Err after the timeout of a read", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_err)},
+      {"late_go_writepull", "GO_WritePull after the timeout of an ItoMWr", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_writepull)},
+      {"late_go_writepull_drop", "GO_WritePull_Drop after the timeout of a CleanEvict", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_go_writepull_drop)},
+      {"late_extcmp", "ExtCmp after the timeout of a WOWrInvF", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_extcmp)},
+      {"late_duplicate", "late GO-E, then a second H2D Data and GO for the retired CQID", 0, 0.0, nullptr,
+       setup_err_only, directed(body_late_duplicate)},
+      {"orphan_count", "three orphans at once, freed one by one by late GOs", 0, 0.0, nullptr,
+       setup_err_only, directed(body_orphan_count)},
+      {"fence_orphan", "ordered write behind an orphaned weak write", 0, 0.0, nullptr,
+       setup_err_only, directed(body_fence_orphan)},
+      {"flush_orphan", "whole-cache flush with an orphaned tracker", 0, 0.0, nullptr,
+       setup_err_only, directed(body_flush_orphan)},
+      {"flush_traffic", "whole-cache flush under traffic and snoops", 0, 0.0, nullptr,
+       setup_err_only, directed(body_flush_traffic)},
+      {"clflush_states", "CLFlush of M, E, S and I lines and of lines with a fill or evict pending", 0, 0.0, nullptr,
+       setup_err_only, directed(body_clflush_states)},
+      {"ecc_single", "single-bit ECC error injected over APB", 0, 0.0, nullptr,
+       setup_err_only, directed(body_ecc_single)},
+      {"ecc_double_hit", "double-bit ECC error on AXI hits", 0, 0.0, nullptr,
+       setup_err_only, directed(body_ecc_double_hit)},
+      {"ecc_double_victim", "double-bit ECC error on a dirty victim", 0, 0.0, nullptr,
+       setup_err_only, directed(body_ecc_double_victim)},
+      {"ecc_double_snoop", "double-bit ECC error on snoop data", 0, 0.0, nullptr,
+       setup_err_only, directed(body_ecc_double_snoop)},
+      {"poison_h2d", "poisoned H2D Data on reads and snoops", 0, 0.0, nullptr,
+       setup_err_only, directed(body_poison_h2d)},
+      {"dirty_lost_sweep", "M lines and an unsent DirtyEvict lost by link-down recovery", 0, 0.0, nullptr,
+       setup_err_only, directed(body_dirty_lost_sweep)},
+      {"apb_registers", "reset values, access types, strobes and unmapped addresses", 0, 0.0, nullptr,
+       setup_err_only, directed(body_apb_registers)},
+      {"irq_event_wins", "an error event on the edge of a W1C of its IRQ_STATUS bit", 0, 0.0, nullptr,
+       setup_err_only, directed(body_irq_event_wins)},
   };
   return table;
 }
