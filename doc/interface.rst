@@ -1281,13 +1281,17 @@ Reset and link-down run one recovery sequence:
    (64 Req, 8 Rsp, 8 Data) and coherent traffic starts.
 
 From the start of recovery to the end of the sweep no AXI port accepts a
-transfer (AR, AW and W ready low) and no credit is returned. R and B of aborted operations may still be sent. The
-H2D readies stay low until the link is active.
+transfer (AR, AW and W ready low) and no credit is returned. R and B of
+aborted operations may still be sent. The H2D readies stay low until the
+link is active.
 
 After the sweep and until the link is active, every AXI line operation
 completes with SLVERR without any D2H message, and reads return zero data.
-A burst whose address handshake falls in the two cycles around activation
-may take either outcome.
+The outcome is decided by the cycle of the burst's address handshake, not by
+the time its line operations reach the cache, so a burst accepted before
+activation fails even when it is looked up afterwards. Only a burst whose
+address handshake falls in the window given under `Recovery timing`_ may
+take either outcome.
 
 APB is open whenever ``rst_n`` is high, including during recovery and in the
 first cycle after reset.
@@ -1311,8 +1315,52 @@ Link-down
 
 ``link_up`` falling while the link is active starts recovery at step 1. The
 block then waits for the next rising edge. ``link_up`` falling while the link
-is not active changes nothing. A whole-cache flush running when the link goes
-down ends with an error.
+is not active changes nothing, and a rising edge seen before that fall no
+longer counts. A whole-cache flush running when the link goes down ends with
+an error.
+
+Recovery timing
+---------------
+
+Cycles are counted from the first cycle in which an input shows its new
+value, so that cycle's rising edge of ``clk`` is the first to sample it. The
+block registers ``link_up`` once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - event
+     - outputs
+   * - ``rst_n`` high in cycle R
+     - Recovery starts in cycle R. A D2H credit-return pulse in cycle R or
+       later is counted. From R the AXI readies stay low until the ports
+       open, and the H2D readies and credit returns stay low until the link
+       is active.
+   * - ``link_up`` low in cycle N, link active
+     - Recovery starts in cycle N+1. From N+1 the D2H valids, the H2D
+       readies and the AXI readies are low. The credit-return outputs are
+       registered, so cycle N+1 may still carry credits for messages
+       accepted before N+1. The link layer discards them with its counters.
+       From N+2 no H2D credit is returned until activation. A D2H
+       credit-return pulse in cycle N+1 or later is counted.
+   * - end of the sweep in cycle E
+     - E is the first cycle after the start of recovery in which an AXI
+       ready is high, at most 1024 cycles after the sweep began. Every port
+       takes an AR and an AW that are waiting in cycle E.
+   * - ``link_up`` high in cycle N, after the sweep began
+     - The link becomes active in cycle A = N+1, or A = E when N+1 is
+       earlier than E. A burst whose address handshake falls in cycles A-2
+       to A+1 may take either outcome. Earlier bursts fail, and later ones
+       are served.
+   * - link active from cycle A
+     - All three H2D readies are high in cycle A. D2H valids may rise from
+       A, each on a credit the block holds.
+   * - initial H2D credits
+     - The credit returns start in cycle A+2 and carry the full count of
+       their port every cycle until the depth is returned: 1 on Req in
+       cycles A+2 to A+65, 2 on Rsp in A+2 to A+5 and 1 on Data in A+2 to
+       A+9. Freed entries return their credits after that.
 
 Whole-cache flush
 =================

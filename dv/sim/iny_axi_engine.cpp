@@ -164,6 +164,7 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
     AxiAr beat{port_, ar_burst_.id, ar_burst_.addr, ar_burst_.len, ar_burst_.size,
                ar_burst_.burst, ar_burst_.lock, cycle};
     scoreboard_.ar(beat);
+    if (on_ar) on_ar(ar_burst_, cycle);
     INY_TRACE("%llu p%d AR id %u addr 0x%llx len %u size %u burst %u lock %d\n",
               static_cast<unsigned long long>(cycle), port_, beat.id,
               static_cast<unsigned long long>(beat.addr), beat.len, beat.size, beat.burst, beat.lock);
@@ -178,6 +179,7 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
     AxiAw beat{port_, aw_burst_.id, aw_burst_.addr, aw_burst_.len, aw_burst_.size,
                aw_burst_.burst, aw_burst_.lock, cycle, aw_burst_.user};
     scoreboard_.aw(beat);
+    if (on_aw) on_aw(aw_burst_, cycle);
     INY_TRACE("%llu p%d AW id %u addr 0x%llx len %u size %u burst %u lock %d user %u\n",
               static_cast<unsigned long long>(cycle), port_, beat.id,
               static_cast<unsigned long long>(beat.addr), beat.len, beat.size, beat.burst, beat.lock,

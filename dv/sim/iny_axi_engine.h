@@ -77,6 +77,8 @@ class AxiEngine {
   EngineKnobs knobs;
   Refill refill;
   std::function<void(const AxiR &)> on_r;  // every R beat, after the checks
+  std::function<void(const AxiBurst &, uint64_t cycle)> on_ar;  // every AR handshake
+  std::function<void(const AxiBurst &, uint64_t cycle)> on_aw;
   std::function<void(const AxiB &)> on_b;
   EngineStats stats;
   bool stop_traffic = true;

@@ -2,6 +2,15 @@
 
 #include "iny_dcoh_regs.h"
 
+namespace {
+
+constexpr uint64_t kTraceCycles = 1500;    // pin trace after an edge, with --verbose
+constexpr uint64_t kSweepMost = 1024;
+constexpr uint64_t kAbortMost = 64;        // steps 1 and 2 ahead of the sweep
+constexpr uint64_t kReqDepth = 64, kRspDepth = 8, kDataDepth = 8;
+
+}  // namespace
+
 SbConfig CsrSettings::sb() const {
   SbConfig config;
   config.rd_shared = rd_shared;
@@ -54,10 +63,85 @@ void Bench::check_reset_outputs(uint64_t c) {
   if (high) errors().fail(c, "reset", "a valid, ready, credit, pready or irq output is high while rst_n is low");
 }
 
+// Changes of the readies and credit returns for a while after each rst_n or link_up edge.
+void Bench::trace_edges(uint64_t c) {
+  if (!options.verbose || c > watch_until_) return;
+  Viny_dcoh &t = dut.top();
+  uint32_t axi = 0;
+  for (int p = 0; p < kPorts; ++p)
+    axi |= (*dut.axi[p].arready | *dut.axi[p].awready << 1 | *dut.axi[p].wready << 2) << (3 * p);
+  const uint64_t pins = axi | static_cast<uint64_t>(t.h2d_req_ready) << 12 | static_cast<uint64_t>(t.h2d_rsp_ready) << 13 |
+                        static_cast<uint64_t>(t.h2d_data_ready) << 14 | static_cast<uint64_t>(t.h2d_req_credit_return) << 16 |
+                        static_cast<uint64_t>(t.h2d_rsp_credit_return) << 20 | static_cast<uint64_t>(t.h2d_data_credit_return) << 24;
+  if (pins == traced_pins_) return;
+  traced_pins_ = pins;
+  printf("cycle %llu: AXI readies 0x%03x, H2D readies req %d rsp %d data %d, H2D credits req %d rsp %d data %d\n",
+         static_cast<unsigned long long>(c), axi, t.h2d_req_ready, t.h2d_rsp_ready, t.h2d_data_ready,
+         t.h2d_req_credit_return, t.h2d_rsp_credit_return, t.h2d_data_credit_return);
+}
+
+// LINK TIMING
+// Cycle N is the first cycle link_up shows its new value. A fall of an active link starts recovery in
+// N + 1, and a rise after the sweep makes the link active in A = N + 1. A rise during the sweep makes it
+// active in the first cycle the AXI ports are open. The H2D credits start in A + 2 at the full count
+// of each port, so the initial depth takes 64, 4 and 8 cycles.
+void Bench::check_link_timing(uint64_t c) {
+  Viny_dcoh &t = dut.top();
+  auto fail = [&](const char *what) {
+    if (timing_failed_) return;
+    timing_failed_ = true;
+    errors().fail(c, "link", "%s (recovery started %llu, ports opened %llu, activation %llu)", what,
+                  static_cast<unsigned long long>(recovery_start_), static_cast<unsigned long long>(ports_open_at_),
+                  static_cast<unsigned long long>(active_at_));
+  };
+  bool axi_ready = false;
+  for (const AxiPins &a : dut.axi) axi_ready = axi_ready || *a.arready || *a.awready || *a.wready;
+  const bool h2d_ready = t.h2d_req_ready || t.h2d_rsp_ready || t.h2d_data_ready;
+  const bool d2h_valid = t.d2h_req0_valid || t.d2h_req1_valid || t.d2h_rsp_valid || t.d2h_data_valid;
+  const bool credit = t.h2d_req_credit_return || t.h2d_rsp_credit_return || t.h2d_data_credit_return;
+
+  if (recovering_ && c >= recovery_start_) {
+    if (!ports_open_at_ && axi_ready) {
+      ports_open_at_ = c;
+      if (c - recovery_start_ > kSweepMost + kAbortMost) fail("the AXI ports opened too long after recovery started");
+      if (edge_pending_ && !active_at_) active_at_ = c;
+    }
+    if (!active_at_ || c < active_at_) {
+      if (h2d_ready) fail("an H2D ready is high before the link is active");
+      if (d2h_valid) fail("a D2H valid is high before the link is active");
+    }
+  }
+  if (recovering_ && active_at_ && c == active_at_) {
+    recovering_ = false;
+    expect_active_ = true;
+    scoreboard.link_active(c);
+    if (options.verbose)
+      printf("cycle %llu: link active, AXI ports opened at %llu\n", static_cast<unsigned long long>(c),
+             static_cast<unsigned long long>(ports_open_at_));
+    if (!t.h2d_req_ready || !t.h2d_rsp_ready || !t.h2d_data_ready)
+      fail("the H2D readies are not all high in the first cycle the link is active");
+  }
+
+  // credit returns
+  const bool first_fall_cycle = credit_from_fall_ && c == recovery_start_;
+  if (!expect_active_ && c >= recovery_start_ && credit && !first_fall_cycle && !reset_asserted_)
+    fail("an H2D credit is returned before the link is active");
+  if (expect_active_ && c < active_at_ + 2 && credit) fail("an H2D credit is returned before activation plus 2");
+  if (expect_active_ && c >= active_at_ + 2 && c < active_at_ + 2 + kReqDepth) {
+    const uint64_t k = c - active_at_ - 2;
+    const int req = 1, rsp = k < kRspDepth / 2 ? 2 : -1, data = k < kDataDepth ? 1 : -1;
+    if (t.h2d_req_credit_return != req || (rsp >= 0 && t.h2d_rsp_credit_return != rsp) ||
+        (data >= 0 && t.h2d_data_credit_return != data))
+      fail("the initial H2D credits are not returned at the full count from activation plus 2");
+  }
+}
+
 void Bench::step() {
   dut.eval_low();
   const uint64_t c = dut.cycle();
+  trace_edges(c);
   if (reset_asserted_ && c > reset_since_) check_reset_outputs(c);
+  if (!reset_asserted_) check_link_timing(c);
   for (const AxiPins &a : dut.axi)
     if (*a.arready || *a.awready || *a.wready) last_ready_high_ = c;
   for (auto &engine : engines) engine->observe(c, reset_asserted_);
@@ -105,19 +189,23 @@ bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const c
 // RESET AND LINK
 void Bench::set_reset(bool asserted) {
   if (asserted == reset_asserted_) return;
-  INY_TRACE("%llu rst_n %d\n", static_cast<unsigned long long>(dut.cycle()), !asserted);
+  if (options.verbose) printf("cycle %llu: rst_n %d\n", static_cast<unsigned long long>(dut.cycle()), !asserted);
   reset_asserted_ = asserted;
   dut.top().rst_n = !asserted;
   const uint64_t c = dut.cycle();
+  watch_until_ = c + kTraceCycles;
+  recovering_ = edge_pending_ = expect_active_ = credit_from_fall_ = false;
+  ports_open_at_ = active_at_ = 0;
+  timing_failed_ = false;
   if (asserted) {
     reset_since_ = c;
-    link_rose_ = false;
     ++resets;
     scoreboard.reset_asserted(c);
     host.link_lost(c);
     for (auto &engine : engines) engine->block_reset();
   } else {
     recovery_start_ = c;
+    recovering_ = true;
     scoreboard.reset_released(c);
   }
   drive_all();
@@ -125,22 +213,33 @@ void Bench::set_reset(bool asserted) {
 
 void Bench::set_link(bool up) {
   if (up == link_up_) return;
-  INY_TRACE("%llu link_up %d\n", static_cast<unsigned long long>(dut.cycle()), up);
+  if (options.verbose) printf("cycle %llu: link_up %d\n", static_cast<unsigned long long>(dut.cycle()), up);
   link_up_ = up;
   dut.top().link_up = up;
   const uint64_t c = dut.cycle();
+  watch_until_ = c + kTraceCycles;
   if (up) {
-    link_rose_ = true;
-    scoreboard.link_active(c);
+    if (recovering_ && !active_at_) {
+      edge_pending_ = true;
+      if (ports_open_at_) active_at_ = c + 1;
+    }
     host.link_rising(c);
   } else {
-    // a fall with no rise since the last reset changes nothing in the block
-    if (link_rose_) {
-      recovery_start_ = c + kLinkSampleDelay;
+    // a fall while the link is not active changes nothing in the block
+    const bool active = expect_active_ || (active_at_ && active_at_ <= c);
+    if (active) {
+      recovery_start_ = c + 1;
+      recovering_ = true;
+      expect_active_ = edge_pending_ = false;
+      credit_from_fall_ = true;
+      ports_open_at_ = active_at_ = 0;
+      timing_failed_ = false;
       ++link_drops;
       scoreboard.link_down(c);
+    } else {
+      edge_pending_ = false;
+      active_at_ = 0;
     }
-    link_rose_ = false;
     host.link_lost(c);
   }
   drive_all();

@@ -61,21 +61,37 @@ class Bench {
   ApbDriver apb;
   std::vector<std::unique_ptr<AxiEngine>> engines;
   uint64_t last_recovery_seen = 0;  // last cycle STATUS.RECOVERY read as 1
+  uint64_t recovery_start() const { return recovery_start_; }
+  uint64_t ports_open_at() const { return ports_open_at_; }  // first cycle an AXI ready was high after it
+  uint64_t active_at() const { return active_at_; }           // link activation the block must keep to
+  bool expect_active() const { return expect_active_; }
   int resets = 0, link_drops = 0;
 
  private:
   void drive_all();
   bool busy() const;
   void check_reset_outputs(uint64_t cycle);
+  void trace_edges(uint64_t cycle);
+  void check_link_timing(uint64_t cycle);
 
   bool reset_asserted_ = true;
   bool link_up_ = false;
-  bool link_rose_ = false;  // a rising edge since the last reset
   bool fatal_ = false;
   uint64_t quiet_since_ = 0;
   uint64_t reset_since_ = 0;
   uint64_t recovery_start_ = 0;
+
+  // link activation as the block must see it
+  bool recovering_ = false;         // from recovery start until activation
+  bool edge_pending_ = false;       // link_up rose since recovery began
+  bool expect_active_ = false;
+  bool credit_from_fall_ = false;   // registered credit returns may still show in the first recovery cycle
+  uint64_t ports_open_at_ = 0;
+  uint64_t active_at_ = 0;
+  bool timing_failed_ = false;
   uint64_t last_ready_high_ = 0;
+  uint64_t watch_until_ = 0;
+  uint64_t traced_pins_ = ~0ull;
 };
 
 #endif

@@ -1,6 +1,9 @@
 #include "iny_directed.h"
 
 #include <algorithm>
+#include <array>
+#include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -717,5 +720,318 @@ bool body_rmw_snoop_latency(Bench &b, Rng &rng) {
   if (h.stats.snoop_lat_clear.size() < 100)
     errors().fail(b.cycle(), "directed", "only %zu snoops measured with no fill pending",
                   h.stats.snoop_lat_clear.size());
+  return !b.fatal();
+}
+
+// FIRST ACCESS AFTER EACH RESET
+// Requests wait at every port from the first cycle of a recovery. Each port must take them in the cycle
+// its sweep ends, fail them while the link is down and serve the reads sent at and after activation. The
+// only D2H credits the block gets are one pulse per channel in the first cycle of each recovery, so a pulse
+// it does not count stalls every later request.
+namespace {
+
+struct Probe {
+  uint64_t since = 0;
+  uint64_t ar[kPorts] = {};
+  uint64_t aw[kPorts] = {};
+  int r = 0, b = 0, r_bad = 0, b_bad = 0;
+  bool must_fail = false;
+};
+
+void watch_ports(Bench &b, Probe &probe) {
+  for (auto &engine : b.engines) {
+    const int port = engine->port();
+    engine->on_ar = [&probe, port](const AxiBurst &, uint64_t c) {
+      if (c >= probe.since && !probe.ar[port]) probe.ar[port] = c;
+    };
+    engine->on_aw = [&probe, port](const AxiBurst &, uint64_t c) {
+      if (c >= probe.since && !probe.aw[port]) probe.aw[port] = c;
+    };
+    engine->on_r = [&probe](const AxiR &r) {
+      if (!probe.must_fail) return;
+      ++probe.r;
+      bool zero = true;
+      for (int i = 0; i < kLineBytes; ++i) zero = zero && !r.data[i];
+      if (r.resp != iny::axi_resp::SLVERR || !zero) ++probe.r_bad;
+    };
+    engine->on_b = [&probe](const AxiB &beat) {
+      if (!probe.must_fail) return;
+      ++probe.b;
+      if (beat.resp != iny::axi_resp::SLVERR) ++probe.b_bad;
+    };
+  }
+}
+
+void push_probes(Bench &b, Rng &rng, uint64_t group, int set) {
+  for (int p = 0; p < kPorts; ++p) {
+    b.engines[p]->push(read_burst(bank_line(group, p, set, 0), 3));
+    b.engines[p]->push(line_burst(rng, true, bank_line(group, p, set + 1, 0), 1, 4, static_cast<uint8_t>(p % 3)));
+  }
+}
+
+// One credit on each D2H channel in the cycle now being driven.
+void pulse_d2h_credits(Bench &b) {
+  Viny_dcoh &t = b.dut.top();
+  t.d2h_req_credit_return = 1;
+  t.d2h_rsp_credit_return = 1;
+  t.d2h_data_credit_return = 1;
+}
+
+// Steps with the D2H readies held high until activation, which the block must not use.
+bool step_to(Bench &b, const std::function<bool()> &done, uint64_t limit, const char *what) {
+  Viny_dcoh &t = b.dut.top();
+  const uint64_t start = b.cycle();
+  while (!done()) {
+    if (b.fatal()) return false;
+    if (b.cycle() - start > limit) {
+      errors().fail(b.cycle(), "directed", "timed out after %llu cycles waiting for %s",
+                    static_cast<unsigned long long>(limit), what);
+      return false;
+    }
+    b.step();
+    if (!b.expect_active()) t.d2h_req_ready = t.d2h_rsp_ready = t.d2h_data_ready = 1;
+  }
+  return true;
+}
+
+void check_taken_at_open(Bench &b, const Probe &probe, const char *when) {
+  const uint64_t open = b.ports_open_at();
+  for (int p = 0; p < kPorts; ++p) {
+    printf("first access %s: port %d AR taken %llu, AW taken %llu, ports opened %llu\n", when, p,
+           static_cast<unsigned long long>(probe.ar[p]), static_cast<unsigned long long>(probe.aw[p]),
+           static_cast<unsigned long long>(open));
+    if (probe.ar[p] != open || probe.aw[p] != open)
+      errors().fail(b.cycle(), "directed", "%s: port %d took its waiting AR at %llu and AW at %llu, the ports opened at %llu",
+                    when, p, static_cast<unsigned long long>(probe.ar[p]), static_cast<unsigned long long>(probe.aw[p]),
+                    static_cast<unsigned long long>(open));
+  }
+}
+
+// Reads presented in cycle A + 2 must be served, and a snoop sent with the first H2D Req credit, which comes in
+// A + 2, must be taken in A + 3 and answered. Called with cycle A + 1 driven.
+bool serve_after_activation(Bench &b, uint64_t group, const char *when) {
+  HostModel &h = b.host;
+  const uint64_t active = b.active_at();
+  if (!active || b.cycle() != active + 1) {
+    errors().fail(b.cycle(), "directed", "%s: activation at %llu is not the cycle before", when,
+                  static_cast<unsigned long long>(active));
+    return false;
+  }
+  uint64_t taken[kPorts] = {};
+  for (auto &engine : b.engines) {
+    const int port = engine->port();
+    engine->on_ar = [&taken, port](const AxiBurst &burst, uint64_t c) {
+      if (burst.id == 6) taken[port] = c;
+    };
+    engine->on_aw = nullptr;
+    engine->on_r = nullptr;
+    engine->on_b = nullptr;
+  }
+  const size_t events_from = h.events.size();
+  for (int p = 0; p < kPorts; ++p) b.engines[p]->push(read_burst(bank_line(group, p, 21, 0), 6));
+  const uint64_t snooped = bank_line(group, 0, 22, 0);
+  h.snoop(snooped, iny::h2d_req::SnpData);
+
+  // The block holds only the D2H credits pulsed in the first recovery cycle. If it did not count them, the
+  // run is given one more credit a channel to go on.
+  const uint64_t start = b.cycle();
+  auto requested = [&] {
+    for (int p = 0; p < kPorts; ++p)
+      if (!seen(h, events_from, Link::D2hReq, bank_line(group, p, 21, 0))) return false;
+    return seen(h, events_from, Link::D2hRsp, snooped);
+  };
+  while (!requested() && b.cycle() < start + 400 && !b.fatal()) b.step();
+  if (!requested()) {
+    errors().fail(b.cycle(), "directed",
+                  "%s: no D2H Req for the reads or D2H Rsp for the snoop in 400 cycles, so the D2H credits returned "
+                  "during recovery were not counted", when);
+    pulse_d2h_credits(b);
+  }
+  if (!b.run_until([&] { return all_idle(b); }, 20000, "the first accesses after activation")) return false;
+
+  for (int p = 0; p < kPorts; ++p) {
+    const uint64_t line = bank_line(group, p, 21, 0);
+    const bool sent = seen(h, events_from, Link::D2hReq, line);
+    printf("first access %s: port %d read taken %llu (activation %llu), D2H Req %s\n", when, p,
+           static_cast<unsigned long long>(taken[p]), static_cast<unsigned long long>(active), sent ? "sent" : "missing");
+    if (taken[p] != active + 2 || !sent)
+      errors().fail(b.cycle(), "directed", "%s: port %d read shown at activation plus 2 was taken at %llu and %s a D2H Req",
+                    when, p, static_cast<unsigned long long>(taken[p]), sent ? "sent" : "did not send");
+  }
+  const auto snoops = events_of(h, events_from, Link::H2dReq, snooped);
+  const auto answers = events_of(h, events_from, Link::D2hRsp, snooped);
+  printf("first access %s: snoop taken %llu (first legal cycle %llu), answered %s\n", when,
+         snoops.empty() ? 0ull : static_cast<unsigned long long>(snoops[0]->cycle),
+         static_cast<unsigned long long>(active + 3), answers.empty() ? "no" : "yes");
+  if (snoops.empty() || snoops[0]->cycle != active + 3 || answers.empty())
+    errors().fail(b.cycle(), "directed", "%s: the snoop sent on the first H2D Req credit was not taken in cycle %llu and answered",
+                  when, static_cast<unsigned long long>(active + 3));
+  return !b.fatal();
+}
+
+}  // namespace
+
+bool body_reset_first_access(Bench &b, Rng &rng) {
+  HostModel &h = b.host;
+  start_random_traffic(b, 9);
+  b.run(2000);
+  stop_random_traffic(b);
+  if (!b.run_until([&] { return all_idle(b); }, 40000, "the traffic before the reset")) return false;
+
+  // block reset, link_up low from inside the reset, requests waiting from the first cycle rst_n is high
+  Probe probe;
+  watch_ports(b, probe);
+  h.knobs.req_depth = h.knobs.rsp_depth = h.knobs.data_depth = 0;
+  b.set_reset(true);
+  b.run(3);
+  b.set_link(false);
+  b.run(3);
+  push_probes(b, rng, 11, 0);
+  b.set_reset(false);
+  probe.since = b.cycle();
+  probe.must_fail = true;
+  pulse_d2h_credits(b);
+  if (!step_to(b, [&] { return b.ports_open_at() != 0; }, 2000, "the ports to open after reset")) return false;
+  if (!step_to(b, [&] { return engines_idle(b); }, 2000, "the answers with the link down")) return false;
+  check_taken_at_open(b, probe, "after reset");
+  if (probe.r != kPorts || probe.b != kPorts || probe.r_bad || probe.b_bad)
+    errors().fail(b.cycle(), "directed", "after reset: %d R and %d B with the link down, %d R and %d B not SLVERR with zero data",
+                  probe.r, probe.b, probe.r_bad, probe.b_bad);
+  probe.must_fail = false;
+
+  // link_up rises after the sweep, reads shown in A = N + 1 take either outcome
+  b.run(20);
+  b.set_link(true);
+  uint64_t at_activation[kPorts] = {};
+  for (auto &engine : b.engines) {
+    const int port = engine->port();
+    engine->on_ar = [&at_activation, port](const AxiBurst &burst, uint64_t c) {
+      if (burst.id == 5) at_activation[port] = c;
+    };
+  }
+  for (int p = 0; p < kPorts; ++p) b.engines[p]->push(read_burst(bank_line(11, p, 20, 0), 5));
+  b.step();
+  b.step();
+  for (int p = 0; p < kPorts; ++p)
+    if (at_activation[p] != b.active_at())
+      errors().fail(b.cycle(), "directed", "after reset: port %d took the read shown in the first active cycle %llu at %llu",
+                    p, static_cast<unsigned long long>(b.active_at()), static_cast<unsigned long long>(at_activation[p]));
+  if (!serve_after_activation(b, 11, "after reset")) return false;
+
+  // link-down, requests waiting from the first recovery cycle, link_up back during the sweep
+  Probe down;
+  watch_ports(b, down);
+  b.set_link(false);
+  push_probes(b, rng, 12, 0);
+  b.step();
+  down.since = b.cycle();
+  down.must_fail = true;
+  pulse_d2h_credits(b);
+  if (!step_to(b, [&] { return b.cycle() >= down.since + 100; }, 200, "the sweep")) return false;
+  if (b.ports_open_at()) {
+    errors().fail(b.cycle(), "directed", "link-down: the ports opened before link_up rose, %llu cycles into recovery",
+                  static_cast<unsigned long long>(b.cycle() - down.since));
+    return false;
+  }
+  b.set_link(true);
+  down.must_fail = false;
+  if (!step_to(b, [&] { return b.ports_open_at() != 0; }, 2000, "the ports to open after link-down")) return false;
+  check_taken_at_open(b, down, "after link-down");
+  if (b.active_at() != b.ports_open_at()) {
+    errors().fail(b.cycle(), "directed", "link-down: activation expected at the end of the sweep");
+    return false;
+  }
+  return serve_after_activation(b, 12, "after link-down");
+}
+
+// HIT UNDER A MISS ON ANOTHER ID
+// A read miss on one ID of port 0 is held at the host while reads that hit go out on other IDs of the same
+// port. Responses of different IDs may return in any order, so every hit must return while the miss is still
+// held. The hit latency, AR handshake to R, is printed with and without the miss outstanding.
+bool body_hit_under_miss_id(Bench &b, Rng &) {
+  HostModel &h = b.host;
+  AxiEngine &e = *b.engines[0];
+  constexpr int kHot = 48;
+  constexpr int kRounds = 8;
+  constexpr int kHitsPerRound = 6;
+  constexpr uint64_t kHoldCycles = 1500;
+
+  std::vector<uint64_t> hot;
+  for (int k = 0; k < kHot; ++k) hot.push_back(bank_line(13, k % 4, (k / 4) % 16, k / 64));
+  for (int k = 0; k < kHot; ++k) e.push(read_burst(hot[k], static_cast<uint8_t>(4 + k % 12)));
+  if (!b.run_until([&] { return all_idle(b); }, 40000, "the warm-up reads")) return false;
+
+  struct Accept {
+    uint64_t cycle;
+    bool under;  // taken while the miss was held
+  };
+  std::array<std::deque<Accept>, kAxiIds> accepted;
+  std::vector<uint32_t> alone, under;
+  bool miss_held = false;
+  int hits_back = 0, hits_under = 0;
+  e.on_ar = [&](const AxiBurst &burst, uint64_t c) { accepted[burst.id].push_back({c, miss_held}); };
+  e.on_r = [&](const AxiR &r) {
+    if (accepted[r.id].empty()) return;
+    const Accept taken = accepted[r.id].front();
+    accepted[r.id].pop_front();
+    if (r.id < 4) return;
+    const uint32_t latency = static_cast<uint32_t>(r.cycle - taken.cycle);
+    ++hits_back;
+    if (taken.under) {
+      under.push_back(latency);
+      if (miss_held) ++hits_under;
+    } else {
+      alone.push_back(latency);
+    }
+  };
+
+  // hits with nothing else outstanding
+  for (int k = 0; k < kHitsPerRound; ++k) e.push(read_burst(hot[k], static_cast<uint8_t>(4 + k)));
+  if (!b.run_until([&] { return all_idle(b); }, 4000, "the hits alone")) return false;
+
+  int late_rounds = 0;
+  for (int round = 0; round < kRounds && !b.fatal(); ++round) {
+    h.knobs.hold_answers = true;
+    const uint64_t fresh = bank_line(14, round % 4, round, 0);
+    e.push(read_burst(fresh, static_cast<uint8_t>(round % 4)));
+    if (!b.run_until([&] { return h.held_answers() > 0; }, 4000, "the D2H Req of the miss")) return false;
+    miss_held = true;
+    const int before = hits_back;
+    for (int k = 0; k < kHitsPerRound; ++k) {
+      const int index = (round * kHitsPerRound + k) % kHot;
+      e.push(read_burst(hot[index], static_cast<uint8_t>(4 + (round + k) % 12)));
+    }
+    const uint64_t start = b.cycle();
+    while (hits_back - before < kHitsPerRound && b.cycle() < start + kHoldCycles && !b.fatal()) b.step();
+    if (hits_back - before < kHitsPerRound) {
+      ++late_rounds;
+      if (late_rounds == 1)
+        errors().fail(b.cycle(), "directed",
+                      "port 0: %d of %d hits on IDs 4 to 15 returned in %llu cycles while a miss on ID %d was held",
+                      hits_back - before, kHitsPerRound, static_cast<unsigned long long>(kHoldCycles), round % 4);
+    }
+    miss_held = false;
+    h.knobs.hold_answers = false;
+    h.release_answers(b.cycle());
+    if (!b.run_until([&] { return all_idle(b); }, 20000, "the miss after release")) return false;
+  }
+
+  auto summary = [](const std::vector<uint32_t> &v, double *mean, uint32_t *most) {
+    *mean = 0.0;
+    *most = 0;
+    for (uint32_t x : v) {
+      *mean += x;
+      *most = std::max(*most, x);
+    }
+    if (!v.empty()) *mean /= static_cast<double>(v.size());
+  };
+  double mean_alone = 0.0, mean_under = 0.0;
+  uint32_t max_alone = 0, max_under = 0;
+  summary(alone, &mean_alone, &max_alone);
+  summary(under, &mean_under, &max_under);
+  printf("hit latency alone: %zu hits, mean %.1f cycles, maximum %u cycles\n", alone.size(), mean_alone, max_alone);
+  printf("hit latency under misses: %zu hits, mean %.1f cycles, maximum %u cycles; %d returned while the miss on "
+         "another ID was held, %d of %d rounds waited for the miss\n",
+         under.size(), mean_under, max_under, hits_under, late_rounds, kRounds);
   return !b.fatal();
 }

@@ -13,5 +13,7 @@ bool body_evict_issue_vs_snoop_cycle(Bench &b, Rng &rng);
 bool body_go_snoop_rsp_stalled(Bench &b, Rng &rng);
 bool body_link_down_slverr(Bench &b, Rng &rng);
 bool body_rmw_snoop_latency(Bench &b, Rng &rng);
+bool body_reset_first_access(Bench &b, Rng &rng);
+bool body_hit_under_miss_id(Bench &b, Rng &rng);
 
 #endif

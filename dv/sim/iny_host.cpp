@@ -156,9 +156,13 @@ uint32_t HostModel::new_uqid() {
   }
 }
 
-bool HostModel::line_fill_pending(uint64_t line_addr) const {
+// The line stays in P until its install, which the ports do not show. The fill counts as pending until the
+// block must have applied the read's last H2D message, 16 cycles after its transfer.
+bool HostModel::line_fill_pending(uint64_t line_addr, uint64_t cycle) const {
   auto it = lines_.find(line_addr);
-  if (it == lines_.end() || it->second.cqid < 0) return false;
+  if (it == lines_.end()) return false;
+  if (it->second.fill_end && cycle <= it->second.fill_end + kApplyBound) return true;
+  if (it->second.cqid < 0) return false;
   const Request &r = requests_[it->second.cqid];
   return r.read && !(r.go_done && (r.data_done || r.op == iny::d2h_req::RdOwnNoData));
 }
@@ -833,6 +837,7 @@ void HostModel::on_h2d_rsp(const RspMsg &msg, uint64_t cycle) {
     r.go_done = true;
     LineInfo &li = info(r.line);
     li.go_at = cycle;
+    li.fill_end = cycle;
     switch (msg.go_state) {
       case iny::go_state::M:
       case iny::go_state::E:
@@ -904,7 +909,10 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     note(cycle, Link::H2dData, 0, msg.cqid, owner, false, msg.data, msg.poison);
     if (!msg.extra) {
       Request &r = requests_[msg.cqid];
-      if (r.busy && r.gen == msg.gen) r.data_done = true;
+      if (r.busy && r.gen == msg.gen) {
+        r.data_done = true;
+        if (r.read) info(r.line).fill_end = cycle;
+      }
       message_done(msg.cqid, msg.gen, cycle);
     }
   }
@@ -919,7 +927,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     Snoop &s = snoops_[msg.uqid];
     s.accepted = true;
     s.accept = cycle;
-    s.clear = !line_fill_pending(msg.line);
+    s.clear = !line_fill_pending(msg.line, cycle);
     H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
     scoreboard_.h2d_req(rec);
     note(cycle, Link::H2dReq, msg.op, msg.uqid, msg.line);

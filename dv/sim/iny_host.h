@@ -206,6 +206,7 @@ class HostModel {
     uint32_t snoop = 0;
     uint32_t pull = 0;
     uint64_t go_at = 0;           // last GO accepted for a read of the line
+    uint64_t fill_end = 0;        // last GO or H2D Data accepted for a read of the line
   };
   struct Timed {
     uint64_t at;
@@ -242,7 +243,7 @@ class HostModel {
   uint64_t latency(bool write);
   uint32_t new_uqid();
   LineInfo &info(uint64_t line) { return lines_[line]; }
-  bool line_fill_pending(uint64_t line) const;
+  bool line_fill_pending(uint64_t line, uint64_t cycle) const;
   void schedule(uint64_t at, uint32_t cqid, Event event);
   void run_event(const Timed &t, uint64_t cycle);
   bool answer_read(uint32_t cqid, uint64_t cycle);

@@ -4,6 +4,7 @@
 #include <cmath>
 #include <deque>
 #include <memory>
+#include <unordered_map>
 
 #include "iny_directed.h"
 #include "iny_err_directed.h"
@@ -460,6 +461,93 @@ bool body_reset_traffic(Context &ctx, Bench &b) {
   return !b.fatal();
 }
 
+// Traffic on all four ports and the link, so a reset or a link-down finds work everywhere.
+bool traffic_everywhere(Bench &b) {
+  for (const auto &engine : b.engines)
+    if (engine->reads_in_flight() + engine->writes_in_flight() == 0) return false;
+  return !b.host.idle();
+}
+
+bool wait_for_traffic(Bench &b, const std::function<bool()> &extra, const char *what) {
+  const uint64_t start = b.cycle();
+  while (!(traffic_everywhere(b) && extra())) {
+    if (b.fatal()) return false;
+    if (b.cycle() > start + 4000) {
+      errors().fail(b.cycle(), "scenario", "no cycle with %s in 4000 cycles", what);
+      return false;
+    }
+    b.step();
+  }
+  return true;
+}
+
+bool body_reset_mid_traffic(Context &ctx, Bench &b) {
+  const uint64_t part = ctx.cycles / 2;
+  b.run(part);
+  if (!wait_for_traffic(b, [] { return true; }, "requests in flight on every port and the link")) return false;
+
+  // block reset alone, link_up held high through it
+  b.set_reset(true);
+  b.run(ctx.rng.range(1, 16));
+  b.set_reset(false);
+  const uint64_t released = b.cycle();
+  for (auto &engine : b.engines) engine->stats.first_ar_cycle = engine->stats.first_aw_cycle = 0;
+  if (!b.program(b.csr) || !b.wait_recovery_done()) return false;
+  for (int p = 0; p < ctx.ports; ++p) {
+    const EngineStats &s = b.engines[p]->stats;
+    const uint64_t first = std::min(s.first_ar_cycle ? s.first_ar_cycle : ~0ull, s.first_aw_cycle ? s.first_aw_cycle : ~0ull);
+    if (first == ~0ull || first != b.ports_open_at())
+      errors().fail(b.cycle(), "scenario", "port %d took its first request at %llu, the ports opened at %llu", p,
+                    first == ~0ull ? 0ull : static_cast<unsigned long long>(first),
+                    static_cast<unsigned long long>(b.ports_open_at()));
+  }
+  printf("reset: rst_n rose at %llu, ports opened %llu cycles later\n", static_cast<unsigned long long>(released),
+         static_cast<unsigned long long>(b.ports_open_at() - released));
+  if (!b.retrain_link(static_cast<int>(ctx.rng.range(1, 40)))) return false;
+  b.run(part);
+  return !b.fatal();
+}
+
+bool body_link_down_mid_traffic(Context &ctx, Bench &b) {
+  const uint64_t part = ctx.cycles / 2;
+  HostModel &h = b.host;
+  b.run(part);
+
+  // snoops accepted and not yet answered
+  std::unordered_map<uint32_t, uint64_t> open;
+  size_t scanned = 0;
+  auto snoops_in_flight = [&] {
+    for (; scanned < h.events.size(); ++scanned) {
+      const LinkEvent &e = h.events[scanned];
+      if (e.channel == Link::H2dReq) open[e.id] = e.line;
+      if (e.channel == Link::D2hRsp) open.erase(e.id);
+    }
+    return open.size() >= 2;
+  };
+  h.events.clear();
+  h.record = true;
+  if (!wait_for_traffic(b, snoops_in_flight, "two snoops and requests in flight on every port")) return false;
+  h.record = false;
+  h.events.clear();
+  printf("link down: %zu snoops in flight at cycle %llu\n", open.size(), static_cast<unsigned long long>(b.cycle()));
+
+  b.set_link(false);
+  b.poll_status(ctx.rng.range(8, 600));
+  b.set_link(true);
+  if (!b.run_until([&] { return b.host.link_active(); }, 20000, "the block's H2D credits")) return false;
+  printf("link down: recovery started %llu, ports opened %llu, link active %llu\n",
+         static_cast<unsigned long long>(b.recovery_start()), static_cast<unsigned long long>(b.ports_open_at()),
+         static_cast<unsigned long long>(b.active_at()));
+  b.run(part);
+  return !b.fatal();
+}
+
+void setup_link_down_mid_traffic(Context &ctx, Bench &b) {
+  setup_reset_traffic(ctx, b);
+  b.host.knobs.aim_fill = 0.5;
+  b.host.knobs.data_jitter = 40;
+}
+
 // DIRECTED SCENARIOS
 void setup_directed_only(Context &, Bench &b) { setup_directed(b); }
 
@@ -498,6 +586,10 @@ const std::vector<Scenario> &scenarios() {
        setup_go_snoop_r3, nullptr},
       {"reset_traffic", "block reset and link down in mid-traffic", 24000, 0.02, nullptr,
        setup_reset_traffic, body_reset_traffic},
+      {"reset_mid_traffic", "block reset alone with traffic on every port and the link", 20000, 0.05, nullptr,
+       setup_reset_traffic, body_reset_mid_traffic},
+      {"link_down_mid_traffic", "link-down alone with snoops and requests in flight", 20000, 0.1, nullptr,
+       setup_link_down_mid_traffic, body_link_down_mid_traffic},
       {"hit_burst", "4 KiB read bursts that hit, into one port", 8192, 0.0, nullptr,
        setup_hit_burst, body_hit_burst},
       {"mixed", "read misses, dirty evictions, weak writes and snoops", 60000, 0.1, nullptr,
@@ -580,6 +672,10 @@ const std::vector<Scenario> &scenarios() {
        setup_err_only, directed(body_apb_registers)},
       {"irq_event_wins", "an error event on the edge of a W1C of its IRQ_STATUS bit", 0, 0.0, nullptr,
        setup_err_only, directed(body_irq_event_wins)},
+      {"reset_first_access", "AXI and link accesses in the first cycle after rst_n, the sweep and activation", 0,
+       0.0, nullptr, setup_directed_only, directed(body_reset_first_access)},
+      {"hit_under_miss_id", "hits on some IDs of a port while a miss on another ID is held", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_hit_under_miss_id)},
   };
   return table;
 }
@@ -636,21 +732,23 @@ void report_snoops(const Bench &b) {
            static_cast<unsigned long long>(s.go_snoop[0]), static_cast<unsigned long long>(s.go_snoop[1]),
            static_cast<unsigned long long>(s.go_snoop[2]), static_cast<unsigned long long>(s.go_snoop[3]),
            static_cast<unsigned long long>(s.go_snoop[4]), static_cast<unsigned long long>(s.held_by_rule));
-  const HostKnobs &k = b.host.knobs;
-  // D2H Rsp credits held back by the host stretch the latency, so such runs are not judged.
-  const bool judged = k.credit_delay_max == 0 && k.rsp_depth >= 8;
-  auto verdict = [judged](bool pass) { return !judged ? "not judged, D2H credits throttled" : (pass ? "PASS" : "MISS"); };
   if (s.snoop_lat_all.empty()) return;
+  // D2H Rsp credits held back by the host stretch the latency, and such runs say so beside the verdict.
+  const HostKnobs &k = b.host.knobs;
+  const char *throttled = k.credit_delay_max > 0 || k.rsp_depth < 8 ? ", D2H credits throttled" : "";
   std::vector<uint32_t> all = s.snoop_lat_all;
   std::sort(all.begin(), all.end());
   const size_t rank = static_cast<size_t>(std::ceil(0.999 * all.size()));
   const uint32_t p999 = all[std::max<size_t>(rank, 1) - 1];
   uint32_t clear_max = 0;
   for (uint32_t v : s.snoop_lat_clear) clear_max = std::max(clear_max, v);
-  printf("snoop latency: %zu snoops, %zu with no fill pending, max of those %u cycles (limit 16: %s), "
-         "99.9th percentile %u cycles (limit 64: %s)\n",
-         all.size(), s.snoop_lat_clear.size(), clear_max, verdict(clear_max <= 16), p999,
-         verdict(p999 <= 64));
+  if (s.snoop_lat_clear.empty())
+    printf("snoop latency, no fill pending: none of the %zu snoops (limit 16: MISS%s)\n", all.size(), throttled);
+  else
+    printf("snoop latency, no fill pending: %zu snoops, maximum %u cycles (limit 16: %s%s)\n",
+           s.snoop_lat_clear.size(), clear_max, clear_max <= 16 ? "PASS" : "MISS", throttled);
+  printf("snoop latency, all snoops: %zu snoops, 99.9th percentile %u cycles (limit 64: %s%s)\n", all.size(), p999,
+         p999 <= 64 ? "PASS" : "MISS", throttled);
 }
 
 }  // namespace
