@@ -46,11 +46,24 @@ module iny_d2h_arb_chk
 
   assign req_sent = (d2h_req0_valid && d2h_req_ready) ? 2'(d2h_req0_valid) + 2'(d2h_req1_valid) : 2'd0;
 
+  // The receiver's counts clear in the first cycle the link is inactive, and returns of that
+  // cycle and later count.
+  logic link_active_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || !link_active) begin
+    if (!rst_n) link_active_q <= 1'b0;
+    else link_active_q <= link_active;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       req_granted  <= '0;
       rsp_granted  <= '0;
       data_granted <= '0;
+    end else if (link_active_q && !link_active) begin
+      req_granted  <= (CreditW + 1)'(d2h_req_credit_return);
+      rsp_granted  <= (CreditW + 1)'(d2h_rsp_credit_return);
+      data_granted <= (CreditW + 1)'(d2h_data_credit_return);
     end else begin
       req_granted <= req_granted + (CreditW + 1)'(d2h_req_credit_return) - (CreditW + 1)'(req_sent);
       rsp_granted  <= rsp_granted + (CreditW + 1)'(d2h_rsp_credit_return) -
@@ -61,15 +74,15 @@ module iny_d2h_arb_chk
   end
 
   a_req_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (CreditW + 1)'(req_credits) + (CreditW + 1)'(d2h_req0_valid) + (CreditW + 1)'(d2h_req1_valid) == req_granted);
 
   a_rsp_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (CreditW + 1)'(rsp_credits) + (CreditW + 1)'(d2h_rsp_valid) == rsp_granted);
 
   a_data_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (CreditW + 1)'(data_credits) + (CreditW + 1)'(d2h_data_valid) == data_granted);
 
   a_credit_no_wrap :

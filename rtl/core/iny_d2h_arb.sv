@@ -44,6 +44,19 @@ module iny_d2h_arb
 
   assign link_active = csr.link_active;
 
+  // RECOVERY START
+  // The credit counters clear in the first cycle the link is inactive and still count that
+  // cycle's returns, because the link layer may return credits from then on.
+  logic link_active_q;
+  logic link_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_active_q <= 1'b0;
+    else link_active_q <= link_active;
+  end
+
+  assign link_drop = link_active_q && !link_active;
+
   // REQ ROUND ROBIN
   // Two grants per cycle in round-robin order from one priority mask. The mask moves past the
   // last grant taken.
@@ -102,17 +115,23 @@ module iny_d2h_arb
     end
   end
 
-  // A link that is not active empties the stage and zeroes the credits.
+  // A link that is not active empties the stage.
   always_ff @(posedge clk) begin
     if (!rst_n || !link_active) begin
-      req0_valid  <= 1'b0;
-      req1_valid  <= 1'b0;
+      req0_valid <= 1'b0;
+      req1_valid <= 1'b0;
+    end else if (req_stage_free) begin
+      req0_valid <= req_take0;
+      req1_valid <= req_take1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       req_credits <= '0;
+    end else if (link_drop) begin
+      req_credits <= CreditW'(d2h_req_credit_return);
     end else begin
-      if (req_stage_free) begin
-        req0_valid <= req_take0;
-        req1_valid <= req_take1;
-      end
       req_credits <= req_credits + CreditW'(d2h_req_credit_return) - CreditW'(req_take0) - CreditW'(req_take1);
     end
   end
@@ -144,10 +163,18 @@ module iny_d2h_arb
 
   always_ff @(posedge clk) begin
     if (!rst_n || !link_active) begin
-      rsp_valid   <= 1'b0;
+      rsp_valid <= 1'b0;
+    end else if (!rsp_valid || d2h_rsp_ready) begin
+      rsp_valid <= rsp_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       rsp_credits <= '0;
+    end else if (link_drop) begin
+      rsp_credits <= CreditW'(d2h_rsp_credit_return);
     end else begin
-      if (!rsp_valid || d2h_rsp_ready) rsp_valid <= rsp_take;
       rsp_credits <= rsp_credits + CreditW'(d2h_rsp_credit_return) - CreditW'(rsp_take);
     end
   end
@@ -190,13 +217,21 @@ module iny_d2h_arb
   assign d2h.wr_data_ready = pull_take;
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_credits <= '0;
+    end else if (link_drop) begin
+      data_credits <= CreditW'(d2h_data_credit_return);
+    end else begin
+      data_credits <= data_credits + CreditW'(d2h_data_credit_return) - CreditW'(snp_take || pull_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || !link_active) begin
       data_valid   <= 1'b0;
-      data_credits <= '0;
       snoop_streak <= '0;
     end else begin
       if (data_stage_free) data_valid <= snp_take || pull_take;
-      data_credits <= data_credits + CreditW'(d2h_data_credit_return) - CreditW'(snp_take || pull_take);
       if (pull_take) begin
         snoop_streak <= '0;
       end else if (snp_take) begin
