@@ -1,7 +1,10 @@
 // Assertions for the AXI port unit.
 module iny_axi_in_chk
   import iny_pkg::*;
-(
+#(
+    parameter  int unsigned LaneDepth   = 4,
+    localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1)
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          ports_open,
@@ -9,7 +12,9 @@ module iny_axi_in_chk
     input logic                          wvalid,
     input logic                          wready,
     input logic                          wlast,
+    input logic                          arvalid,
     input logic                          arready,
+    input axi_id_t                       arid,
     input logic                          rvalid,
     input logic                          rready,
     input axi_id_t                       rid,
@@ -20,12 +25,28 @@ module iny_axi_in_chk
     input logic                          bready,
     input axi_id_t                       bid,
     input logic       [             1:0] bresp,
-    input logic                          lineop_valid,
-    input logic                          lineop_ready,
-    input line_op_t                      lineop_op,
+    input logic                          read_push,
+    input bank_t                         read_bank,
+    input logic       [    NumBanks-1:0] read_valid,
+    input logic       [    NumBanks-1:0] read_take,
+    input line_op_t   [    NumBanks-1:0] read_head,
+    input logic                          write_push,
+    input logic                          write_fail,
+    input logic                          write_seg_valid,
+    input logic                          write_seg_ready,
+    input bank_t                         write_bank,
+    input lop_kind_e                     write_kind,
+    input logic       [    NumBanks-1:0] write_queued,
+    input logic       [    NumBanks-1:0] write_valid,
+    input logic       [    NumBanks-1:0] write_take,
+    input line_op_t   [    NumBanks-1:0] write_head,
+    input logic                          weak_issue,
+    input logic                          weak_token_valid,
+    input bank_t                         weak_token_bank,
     input logic                          weak_pending,
-    input logic                          weak_recent,
-    input logic                          pick_write,
+    input logic                          weak_orphaned,
+    input logic                          weak_issue_q,
+    input logic       [ WeakQueuedW-1:0] weak_queued,
     input logic                          write_ordered,
     input logic                          beat_burst_last,
     input logic                          wbuf_rd_valid,
@@ -33,23 +54,35 @@ module iny_axi_in_chk
     input wbuf_idx_t                     wbuf_rd_idx,
     input logic                          wbuf_free_valid,
     input wbuf_idx_t                     wbuf_free_idx,
+    input logic                          drop_valid,
+    input wbuf_idx_t                     drop_idx,
     input logic       [   WbufDepth-1:0] free_vec,
     input logic                          rdret_valid,
     input rob_slot_t                     rdret_slot,
     input logic       [    RobDepth-1:0] rob_filled,
+    input logic       [    RobDepth-1:0] slot_free,
     input logic       [          RobW:0] rob_used,
+    input logic                          walk_take,
+    input logic                          walk_first,
+    input axi_id_t                       walk_id,
+    input rob_slot_t                     walk_slot,
+    input logic                          r_load,
+    input axi_id_t                       r_load_id,
+    input rob_slot_t                     r_load_slot,
     input logic                          done_valid,
     input burst_t                        done_burst,
     input logic       [WrBurstDepth-1:0] burst_done,
     input logic       [WrBurstDepth-1:0] burst_free
 );
 
-  // HANDSHAKES
-  a_lineop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) lineop_valid && !lineop_ready |=> lineop_valid && $stable(
-      lineop_op
-  ));
+  localparam int unsigned NumIds = 1 << AxiIdW;
+  localparam int unsigned CountW = 32;
+  localparam int unsigned FairMax = 16;  // writes taken past one waiting read of the same bank
+  localparam int unsigned LaneW = $clog2(LaneDepth + 1);
 
+  typedef logic [CountW-1:0] count_t;
+
+  // HANDSHAKES
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
       {rid, rdata, rresp, rlast}
@@ -65,9 +98,124 @@ module iny_axi_in_chk
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && wready |-> (wlast == beat_burst_last));
 
+  // LANE QUEUES
+  // Every bank queue counts its ops in and out. A lost op leaves the count above zero with the
+  // queue empty, and a duplicated one takes it below zero.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [ LaneW-1:0] read_held;
+    logic [ LaneW-1:0] write_held;
+    logic [CountW-1:0] writes_past_read;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_held <= '0;
+        write_held <= '0;
+        writes_past_read <= '0;
+      end else begin
+        read_held  <= read_held + LaneW'(read_push && (read_bank == bank_t'(b))) - LaneW'(read_take[b]);
+        write_held <= write_held + LaneW'(write_push && (write_bank == bank_t'(b))) - LaneW'(write_take[b]);
+        if (!read_valid[b] || read_take[b]) writes_past_read <= '0;
+        else writes_past_read <= writes_past_read + CountW'(write_take[b]);
+      end
+    end
+
+    a_read_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) read_valid[b] && !read_take[b] |=> read_valid[b] && $stable(
+        read_head[b]
+    ));
+
+    a_write_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid[b] && !write_take[b] |=> write_valid[b] && $stable(
+        write_head[b]
+    ));
+
+    a_read_count :
+    assert property (@(posedge clk) disable iff (!rst_n) (read_held <= LaneW'(LaneDepth)) &&
+        (read_valid[b] == (read_held != '0)));
+
+    a_write_count :
+    assert property (@(posedge clk) disable iff (!rst_n) (write_held <= LaneW'(LaneDepth)) &&
+        (write_queued[b] == (write_held != '0)));
+
+    a_read_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) read_valid[b] |-> (read_head[b].kind == LOP_READ) && (bank_of(
+        read_head[b].line
+    ) == bank_t'(b)));
+
+    a_write_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) write_queued[b] |-> (write_head[b].kind != LOP_READ) &&
+        (bank_of(
+        write_head[b].line
+    ) == bank_t'(b)));
+
+    // Writes may wait long for trackers while reads pass, so the bound runs one way only. A read
+    // that the bank holds back for its set lets other writes through, hence the margin.
+    a_read_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) writes_past_read <= CountW'(FairMax));
+  end
+
+  // The seg head leaves exactly once, into a queue or failed.
+  a_write_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) write_seg_valid && write_seg_ready |-> write_push ^ write_fail);
+
+  a_write_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_push || write_fail) |-> write_seg_valid &&
+      write_seg_ready);
+
   // FENCE
   a_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_write && write_ordered |-> !weak_pending && !weak_recent);
+  assert property (@(posedge clk) disable iff (!rst_n) write_push && write_ordered |-> !weak_pending &&
+      !weak_issue_q && (weak_queued == '0));
+
+  a_fail_held :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fail |-> write_ordered && weak_orphaned && (weak_pending ||
+      weak_issue_q || (weak_queued != '0)));
+
+  // WEAK TOKEN
+  logic [NumBanks-1:0] weak_take;
+  logic [WeakQueuedW-1:0] weak_in_queues;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      weak_take[b] = write_take[b] && (write_head[b].kind == LOP_WR_WEAK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weak_in_queues <= '0;
+    end else begin
+      weak_in_queues <= weak_in_queues + WeakQueuedW'(write_push && (write_kind == LOP_WR_WEAK)) -
+          WeakQueuedW'(weak_take != '0);
+    end
+  end
+
+  a_weak_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(weak_take) && (weak_issue == (weak_take != '0)));
+
+  a_weak_count :
+  assert property (@(posedge clk) disable iff (!rst_n) weak_queued == weak_in_queues);
+
+  a_weak_token :
+  assert property (@(posedge clk) disable iff (!rst_n) weak_token_valid |-> write_queued[weak_token_bank] &&
+      (write_head[weak_token_bank].kind == LOP_WR_WEAK));
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_weak_wait
+    logic [2:0] passed;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        passed <= '0;
+      end else if (!write_queued[b] || (write_head[b].kind != LOP_WR_WEAK) || write_valid[b]) begin
+        passed <= '0;
+      end else if (weak_take != '0) begin
+        passed <= passed + 1'b1;
+      end
+    end
+
+    a_weak_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) passed <= 3'(NumBanks - 1));
+  end
 
   // WRITE BUFFER
   a_release_busy :
@@ -76,16 +224,70 @@ module iny_axi_in_chk
   a_free_busy :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_free_valid |-> !free_vec[wbuf_free_idx]);
 
+  a_drop_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !free_vec[drop_idx]);
+
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     wbuf_rd_valid && wbuf_rd_release && wbuf_free_valid |-> (wbuf_rd_idx != wbuf_free_idx));
+
+  a_drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !(wbuf_rd_valid && wbuf_rd_release &&
+      (wbuf_rd_idx == drop_idx)) && !(wbuf_free_valid && (wbuf_free_idx == drop_idx)));
 
   // REORDER BUFFER
   a_rob_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rob_used <= (RobW + 1)'(RobDepth));
 
+  a_rob_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (RobW + 1)'(RobDepth) - rob_used == (RobW + 1)'($countones(
+      slot_free
+  )));
+
   a_rdret_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid |-> !rob_filled[rdret_slot] && (rob_used != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid |-> !rob_filled[rdret_slot] && !slot_free[rdret_slot]);
+
+  // R ORDER PER ID
+  // Bursts are numbered per ID at AR accept, at the first line taken by the line walker and at the
+  // start of R. The walker follows AR order, so R must start bursts of an ID in walker order.
+  count_t ar_count[NumIds];
+  count_t walk_count[NumIds];
+  count_t r_count[NumIds];
+  count_t rlast_count[NumIds];
+  count_t slot_burst[RobDepth];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NumIds; id++) begin
+        ar_count[id] <= '0;
+        walk_count[id] <= '0;
+        r_count[id] <= '0;
+        rlast_count[id] <= '0;
+      end
+    end else begin
+      if (arvalid && arready) ar_count[arid] <= ar_count[arid] + 1'b1;
+      if (walk_take && walk_first) walk_count[walk_id] <= walk_count[walk_id] + 1'b1;
+      if (r_load) r_count[r_load_id] <= r_count[r_load_id] + 1'b1;
+      if (rvalid && rready && rlast) rlast_count[rid] <= rlast_count[rid] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_take && walk_first) slot_burst[walk_slot] <= walk_count[walk_id];
+  end
+
+  a_walk_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take && walk_first |-> walk_count[walk_id] < ar_count[
+      walk_id]);
+
+  a_r_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> r_count[r_load_id] < walk_count[r_load_id]);
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> slot_burst[r_load_slot] == r_count[r_load_id]);
+
+  a_rlast_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready && rlast |-> rlast_count[rid] < r_count[rid]);
 
   // BURSTS
   a_done_once :
@@ -93,45 +295,75 @@ module iny_axi_in_chk
 
 endmodule
 
-bind iny_axi_in iny_axi_in_chk u_axi_in_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ports_open     (csr.ports_open),
-    .awready        (awready),
-    .wvalid         (wvalid),
-    .wready         (wready),
-    .wlast          (wlast),
-    .arready        (arready),
-    .rvalid         (rvalid),
-    .rready         (rready),
-    .rid            (rid),
-    .rdata          (rdata),
-    .rresp          (rresp),
-    .rlast          (rlast),
-    .bvalid         (bvalid),
-    .bready         (bready),
-    .bid            (bid),
-    .bresp          (bresp),
-    .lineop_valid   (out_valid),
-    .lineop_ready   (out_ready),
-    .lineop_op      (out_op),
-    .weak_pending   (ord.weak_pending[Port]),
-    .weak_recent    (weak_recent),
-    .pick_write     (pick_write),
-    .write_ordered  (csr.ctrl.ordered_mask[Port][write_id]),
-    .beat_burst_last(u_wr.beat_burst_last),
-    .wbuf_rd_valid  (wbuf.rd_valid[Port]),
-    .wbuf_rd_release(wbuf.rd_release[Port]),
-    .wbuf_rd_idx    (wbuf.rd_idx[Port]),
-    .wbuf_free_valid(wbuf.free_valid[Port]),
-    .wbuf_free_idx  (wbuf.free_idx[Port]),
-    .free_vec       (u_wr.free_vec),
-    .rdret_valid    (rdret.valid[Port]),
-    .rdret_slot     (rdret.slot[Port]),
-    .rob_filled     (u_rd.rob_filled),
-    .rob_used       (u_rd.rob_used),
-    .done_valid     (ord.done_valid[Port]),
-    .done_burst     (ord.done_burst[Port]),
-    .burst_done     (u_wr.burst_done),
-    .burst_free     (u_wr.burst_free)
+bind iny_axi_in iny_axi_in_chk #(
+    .LaneDepth(LaneDepth)
+) u_axi_in_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ports_open      (csr.ports_open),
+    .awready         (awready),
+    .wvalid          (wvalid),
+    .wready          (wready),
+    .wlast           (wlast),
+    .arvalid         (arvalid),
+    .arready         (arready),
+    .arid            (arid),
+    .rvalid          (rvalid),
+    .rready          (rready),
+    .rid             (rid),
+    .rdata           (rdata),
+    .rresp           (rresp),
+    .rlast           (rlast),
+    .bvalid          (bvalid),
+    .bready          (bready),
+    .bid             (bid),
+    .bresp           (bresp),
+    .read_push       (read_valid && read_ready),
+    .read_bank       (read_bank),
+    .read_valid      (read_queue_valid),
+    .read_take       (read_take),
+    .read_head       (read_head),
+    .write_push      (write_push),
+    .write_fail      (write_fail),
+    .write_seg_valid (write_valid),
+    .write_seg_ready (write_ready),
+    .write_bank      (write_bank),
+    .write_kind      (write_kind),
+    .write_queued    (write_queue_valid),
+    .write_valid     (write_lane_valid),
+    .write_take      (write_take),
+    .write_head      (write_head),
+    .weak_issue      (ord.weak_issue[Port]),
+    .weak_token_valid(weak_token_valid),
+    .weak_token_bank (weak_token_bank),
+    .weak_pending    (ord.weak_pending[Port]),
+    .weak_orphaned   (ord.weak_orphaned[Port]),
+    .weak_issue_q    (weak_issue_q),
+    .weak_queued     (weak_queued),
+    .write_ordered   (write_ordered),
+    .beat_burst_last (u_wr.beat_burst_last),
+    .wbuf_rd_valid   (wbuf.rd_valid[Port]),
+    .wbuf_rd_release (wbuf.rd_release[Port]),
+    .wbuf_rd_idx     (wbuf.rd_idx[Port]),
+    .wbuf_free_valid (wbuf.free_valid[Port]),
+    .wbuf_free_idx   (wbuf.free_idx[Port]),
+    .drop_valid      (drop_valid),
+    .drop_idx        (drop_idx),
+    .free_vec        (u_wr.free_vec),
+    .rdret_valid     (rdret.valid[Port]),
+    .rdret_slot      (rdret.slot[Port]),
+    .rob_filled      (u_rd.rob_filled),
+    .slot_free       (u_rd.slot_free),
+    .rob_used        (u_rd.rob_used),
+    .walk_take       (u_rd.issue_take),
+    .walk_first      (u_rd.walk_first),
+    .walk_id         (u_rd.walk_id),
+    .walk_slot       (u_rd.slot_pick),
+    .r_load          (u_rd.beat_load),
+    .r_load_id       (u_rd.grant_id),
+    .r_load_slot     (u_rd.grant_slot),
+    .done_valid      (ord.done_valid[Port]),
+    .done_burst      (ord.done_burst[Port]),
+    .burst_done      (u_wr.burst_done),
+    .burst_free      (u_wr.burst_free)
 );

@@ -58,32 +58,35 @@ module iny_axi_in
   logic read_ready;
   line_addr_t read_line;
   rob_slot_t read_slot;
+  logic read_inactive;
 
   iny_axi_in_rd u_rd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ports_open (csr.ports_open),
-      .arvalid    (arvalid),
-      .arready    (arready),
-      .arid       (arid),
-      .araddr     (araddr),
-      .arlen      (arlen),
-      .arsize     (arsize),
-      .arburst    (arburst),
-      .rvalid     (rvalid),
-      .rready     (rready),
-      .rid        (rid),
-      .rdata      (rdata),
-      .rresp      (rresp),
-      .rlast      (rlast),
-      .rdret_valid(rdret.valid[Port]),
-      .rdret_slot (rdret.slot[Port]),
-      .rdret_data (rdret.data[Port]),
-      .rdret_error(rdret.error[Port]),
-      .issue_valid(read_valid),
-      .issue_line (read_line),
-      .issue_slot (read_slot),
-      .issue_ready(read_ready)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ports_open    (csr.ports_open),
+      .link_active   (csr.link_active),
+      .arvalid       (arvalid),
+      .arready       (arready),
+      .arid          (arid),
+      .araddr        (araddr),
+      .arlen         (arlen),
+      .arsize        (arsize),
+      .arburst       (arburst),
+      .rvalid        (rvalid),
+      .rready        (rready),
+      .rid           (rid),
+      .rdata         (rdata),
+      .rresp         (rresp),
+      .rlast         (rlast),
+      .rdret_valid   (rdret.valid[Port]),
+      .rdret_slot    (rdret.slot[Port]),
+      .rdret_data    (rdret.data[Port]),
+      .rdret_error   (rdret.error[Port]),
+      .issue_valid   (read_valid),
+      .issue_line    (read_line),
+      .issue_slot    (read_slot),
+      .issue_inactive(read_inactive),
+      .issue_ready   (read_ready)
   );
 
   // WRITE SIDE
@@ -95,11 +98,15 @@ module iny_axi_in
   wbuf_idx_t write_wbuf_idx;
   burst_t write_burst;
   axi_id_t write_id;
+  logic write_inactive;
+  logic drop_valid;
+  wbuf_idx_t drop_idx;
 
   iny_axi_in_wr u_wr (
       .clk            (clk),
       .rst_n          (rst_n),
       .ports_open     (csr.ports_open),
+      .link_active    (csr.link_active),
       .awvalid        (awvalid),
       .awready        (awready),
       .awid           (awid),
@@ -123,6 +130,8 @@ module iny_axi_in
       .wbuf_rd_strb   (wbuf.rd_strb[Port]),
       .wbuf_free_valid(wbuf.free_valid[Port]),
       .wbuf_free_idx  (wbuf.free_idx[Port]),
+      .drop_valid     (drop_valid),
+      .drop_idx       (drop_idx),
       .open_valid     (ord.open_valid[Port]),
       .open_burst     (ord.open_burst[Port]),
       .open_lines     (ord.open_lines[Port]),
@@ -136,57 +145,27 @@ module iny_axi_in
       .seg_class      (write_class),
       .seg_wbuf_idx   (write_wbuf_idx),
       .seg_burst      (write_burst),
-      .seg_id         (write_id)
+      .seg_id         (write_id),
+      .seg_inactive   (write_inactive)
   );
 
-  // ORDERED-ID FENCE
-  // A weak op still in the output queue, or taken last cycle, is not yet counted in weak_pending,
-  // so it also holds an ordered write.
-  logic out_valid;
-  line_op_t out_op;
-  logic out_take;
-  logic out_ready;
-  logic out_full;
-  logic weak_issue_q;
-  logic [1:0] weak_queued;
-  logic weak_recent;
-  logic write_fenced;
-  logic write_eligible;
-  logic pick_read;
-  logic pick_write;
+  // WRITE FENCE
+  // Every weak op ahead of the head in AW order is either in a write lane queue, taken last cycle
+  // or counted in weak_pending, so an ordered write at the head waits for all three to clear.
+  localparam int unsigned LaneDepth = 4;
+  localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1);
+
+  bank_t write_bank;
   lop_kind_e write_kind;
-
-  assign out_take = out_valid && out_ready;
-  assign weak_recent = weak_issue_q || (weak_queued != '0);
-  assign write_fenced = csr.ctrl.ordered_mask[Port][write_id] && (ord.weak_pending[Port] || weak_recent);
-  assign write_eligible = write_valid && !write_fenced;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weak_issue_q <= 1'b0;
-      weak_queued  <= '0;
-    end else begin
-      weak_issue_q <= ord.weak_issue[Port];
-      weak_queued  <= weak_queued + 2'(pick_write && (write_kind == LOP_WR_WEAK)) - 2'(ord.weak_issue[Port]);
-    end
-  end
-
-  assign ord.weak_issue[Port] = out_take && (out_op.kind == LOP_WR_WEAK);
-
-  // LINE OP SELECT
-  // Reads and writes alternate when both wait. The whole-cache flush holds new line operations.
-  // Two output entries keep the bank grant off the selection path.
-  logic out_load;
-  logic prefer_write;
-  line_op_t read_op;
   line_op_t write_op;
-  line_op_t pick_op;
-
-  assign out_load = !out_full && !csr.flush_hold;
-  assign pick_write = out_load && write_eligible && (prefer_write || !read_valid);
-  assign pick_read = out_load && read_valid && !pick_write;
-  assign read_ready = pick_read;
-  assign write_ready = pick_write;
+  logic [NumBanks-1:0] write_queue_full;
+  logic [WeakQueuedW-1:0] weak_queued;
+  logic weak_issue_q;
+  logic weak_ahead;
+  logic write_ordered;
+  logic write_held;
+  logic write_fail;
+  logic write_push;
 
   always_comb begin
     unique case (write_class)
@@ -197,16 +176,6 @@ module iny_axi_in
     endcase
   end
 
-  assign read_op = '{
-          kind: LOP_READ,
-          line: read_line,
-          full: 1'b0,
-          port: port_t'(Port),
-          rob_slot: read_slot,
-          wbuf_idx: '0,
-          burst: '0
-      };
-
   assign write_op = '{
           kind: write_kind,
           line: write_line,
@@ -214,55 +183,160 @@ module iny_axi_in
           port: port_t'(Port),
           rob_slot: '0,
           wbuf_idx: (write_class == WR_CLASS_FLUSH) ? '0 : write_wbuf_idx,
-          burst: write_burst
+          burst: write_burst,
+          inactive: write_inactive
       };
 
-  assign pick_op = pick_read ? read_op : write_op;
+  assign write_bank = bank_of(write_line);
+  assign write_ordered = csr.ctrl.ordered_mask[Port][write_id];
+  assign weak_ahead = ord.weak_pending[Port] || weak_issue_q || (weak_queued != '0);
+  assign write_held = write_ordered && weak_ahead;
+  assign write_fail = write_valid && write_held && ord.weak_orphaned[Port];
+  assign write_push = write_valid && !write_held && !write_queue_full[write_bank];
+  assign write_ready = write_push || write_fail;
+
+  // An ordered write held behind an orphaned weak write fails without entering a bank.
+  assign ord.fail_valid[Port] = write_fail;
+  assign ord.fail_burst[Port] = write_burst;
+  assign drop_valid = write_fail && (write_class != WR_CLASS_FLUSH);
+  assign drop_idx = write_wbuf_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prefer_write <= 1'b0;
-    end else if (pick_read) begin
-      prefer_write <= 1'b1;
-    end else if (pick_write) begin
-      prefer_write <= 1'b0;
+      weak_issue_q <= 1'b0;
+      weak_queued  <= '0;
+    end else begin
+      weak_issue_q <= ord.weak_issue[Port];
+      weak_queued <= weak_queued + WeakQueuedW'(write_push && (write_kind == LOP_WR_WEAK)) -
+          WeakQueuedW'(ord.weak_issue[Port]);
     end
   end
 
-  // OUTPUT QUEUE
-  iny_fifo #(
-      .Depth(2),
-      .Width($bits(line_op_t))
-  ) u_out_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (pick_read || pick_write),
-      .push_data(pick_op),
-      .pop      (out_take),
-      .head     (out_op),
-      .not_empty(out_valid),
-      .full     (out_full),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // READ STEERING
+  bank_t read_bank;
+  line_op_t read_op;
+  logic [NumBanks-1:0] read_queue_full;
 
-  // LANE STEERING
+  assign read_bank = bank_of(read_line);
+  assign read_ready = !read_queue_full[read_bank];
+
+  assign read_op = '{
+          kind: LOP_READ,
+          line: read_line,
+          full: 1'b0,
+          port: port_t'(Port),
+          rob_slot: read_slot,
+          wbuf_idx: '0,
+          burst: '0,
+          inactive: read_inactive
+      };
+
+  // LANE QUEUES
+  // Each bank has a read and a write queue, so an op that its bank holds back stops only the ops
+  // behind it in the same queue. Ops of one line share a bank, which keeps writes of one line in
+  // AW order.
   localparam int unsigned ReadLane = 2 * Port;
   localparam int unsigned WriteLane = 2 * Port + 1;
 
-  bank_t out_bank;
-  logic out_is_read;
+  logic [NumBanks-1:0] read_queue_valid;
+  logic [NumBanks-1:0] read_take;
+  logic [NumBanks-1:0] write_queue_valid;
+  logic [NumBanks-1:0] write_lane_valid;
+  logic [NumBanks-1:0] write_take;
+  logic [NumBanks-1:0] weak_head;
+  line_op_t [NumBanks-1:0] read_head;
+  line_op_t [NumBanks-1:0] write_head;
+  logic weak_token_valid;
+  bank_t weak_token_bank;
 
-  assign out_bank = bank_of(out_op.line);
-  assign out_is_read = (out_op.kind == LOP_READ);
-  assign out_ready = lineop.ready[out_bank][out_is_read ? ReadLane : WriteLane];
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    iny_fifo #(
+        .Depth(LaneDepth),
+        .Width($bits(line_op_t))
+    ) u_read_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (read_valid && read_ready && (read_bank == bank_t'(b))),
+        .push_data(read_op),
+        .pop      (read_take[b]),
+        .head     (read_head[b]),
+        .not_empty(read_queue_valid[b]),
+        .full     (read_queue_full[b]),
+        /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_lane
-    assign lineop.valid[b][ReadLane] = out_valid && out_is_read && (out_bank == bank_t'(b));
-    assign lineop.valid[b][WriteLane] = out_valid && !out_is_read && (out_bank == bank_t'(b));
-    assign lineop.op[b][ReadLane] = out_op;
-    assign lineop.op[b][WriteLane] = out_op;
+    iny_fifo #(
+        .Depth(LaneDepth),
+        .Width($bits(line_op_t))
+    ) u_write_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (write_push && (write_bank == bank_t'(b))),
+        .push_data(write_op),
+        .pop      (write_take[b]),
+        .head     (write_head[b]),
+        .not_empty(write_queue_valid[b]),
+        .full     (write_queue_full[b]),
+        /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign weak_head[b] = write_queue_valid[b] && (write_head[b].kind == LOP_WR_WEAK);
+    assign write_lane_valid[b] = write_queue_valid[b] &&
+        (!weak_head[b] || (weak_token_valid && (weak_token_bank == bank_t'(b))));
+
+    assign lineop.valid[b][ReadLane] = read_queue_valid[b];
+    assign lineop.op[b][ReadLane] = read_head[b];
+    assign read_take[b] = read_queue_valid[b] && lineop.ready[b][ReadLane];
+
+    assign lineop.valid[b][WriteLane] = write_lane_valid[b];
+    assign lineop.op[b][WriteLane] = write_head[b];
+    assign write_take[b] = write_lane_valid[b] && lineop.ready[b][WriteLane];
   end
+
+  // WEAK TOKEN
+  // The ordering unit counts one weak issue per cycle, so only the bank queue holding the token
+  // offers a weak op. The token stays until that op is taken, which keeps the lane valid stable.
+  logic [NumBanks-1:0] weak_request;
+  logic [NumBanks-1:0] weak_grant;
+  logic weak_token_take;
+  logic weak_token_load;
+  bank_t weak_grant_bank;
+
+  assign weak_token_take = weak_token_valid && write_take[weak_token_bank];
+  assign weak_token_load = !weak_token_valid || weak_token_take;
+  assign weak_request = weak_head & ~(weak_token_valid ? (NumBanks'(1) << weak_token_bank) : '0);
+
+  iny_rr_arb #(
+      .Width(NumBanks)
+  ) u_weak_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(weak_request),
+      .advance(weak_token_load),
+      .grant  (weak_grant)
+  );
+
+  always_comb begin
+    weak_grant_bank = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (weak_grant[b]) weak_grant_bank = bank_t'(b);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weak_token_valid <= 1'b0;
+      weak_token_bank  <= '0;
+    end else if (weak_token_load) begin
+      weak_token_valid <= (weak_request != '0);
+      weak_token_bank  <= weak_grant_bank;
+    end
+  end
+
+  assign ord.weak_issue[Port] = weak_token_take;
 
 endmodule

@@ -1,10 +1,11 @@
-// Read side of one AXI port: AR queue, line operations, reorder buffer and R.
+// Read side of one AXI port: AR queue, line walker, reorder buffer and R in order per ID.
 module iny_axi_in_rd
   import iny_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     ports_open,
+    input  logic                     link_active,
     input  logic                     arvalid,
     output logic                     arready,
     input  axi_id_t                  arid,
@@ -25,27 +26,31 @@ module iny_axi_in_rd
     output logic                     issue_valid,
     output line_addr_t               issue_line,
     output rob_slot_t                issue_slot,
+    output logic                     issue_inactive,
     input  logic                     issue_ready
 );
 
   localparam int unsigned IssueDepth = 4;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OffsetW = 10;
+  localparam int unsigned NumIds = 1 << AxiIdW;
 
   typedef struct packed {
+    axi_id_t            id;
     logic [AddrW-1:0]   addr;
     logic [AxiLenW-1:0] len;
     logic [2:0]         size;
     logic [1:0]         kind;
+    logic               inactive;
   } issue_entry_t;
 
+  // beat walk of a burst, kept in the slot of its first line
   typedef struct packed {
-    axi_id_t            id;
     logic [OffsetW-1:0] offset;
     logic [AxiLenW-1:0] len;
     logic [2:0]         size;
     logic [1:0]         kind;
-  } return_entry_t;
+  } walk_param_t;
 
   typedef struct packed {
     axi_id_t    id;
@@ -60,18 +65,18 @@ module iny_axi_in_rd
   logic issue_not_empty;
   logic issue_full;
   logic issue_pop;
-  return_entry_t return_push_entry;
-  return_entry_t return_head;
-  logic return_not_empty;
-  logic return_full;
-  logic return_pop;
   logic ar_fire;
 
-  assign arready = ports_open && !issue_full && !return_full;
+  assign arready = ports_open && !issue_full;
   assign ar_fire = arvalid && arready;
-
-  assign issue_push_entry = '{addr: araddr, len: arlen, size: arsize, kind: arburst};
-  assign return_push_entry = '{id: arid, offset: araddr[OffsetW-1:0], len: arlen, size: arsize, kind: arburst};
+  assign issue_push_entry = '{
+          id: arid,
+          addr: araddr,
+          len: arlen,
+          size: arsize,
+          kind: arburst,
+          inactive: !link_active
+      };
 
   iny_fifo #(
       .Depth(IssueDepth),
@@ -90,36 +95,21 @@ module iny_axi_in_rd
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Sized for one single-line burst per reorder slot.
-  iny_fifo #(
-      .Depth(RobDepth),
-      .Width($bits(return_entry_t))
-  ) u_return_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ar_fire),
-      .push_data(return_push_entry),
-      .pop      (return_pop),
-      .head     (return_head),
-      .not_empty(return_not_empty),
-      .full     (return_full),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   // LINE WALKER
   burst_lines_t head_lines;
   logic [3:0] head_wrap_mask;
   logic walk_active;
+  logic walk_first;
+  axi_id_t walk_id;
+  walk_param_t walk_param;
   line_addr_t walk_line;
   line_addr_t walk_next_line;
   burst_lines_t walk_left;
   logic [3:0] walk_wrap_mask;
   logic walk_done;
   logic issue_take;
-  logic [RobW:0] rob_used;
-  rob_slot_t rob_alloc;
+  logic slot_any;
+  rob_slot_t slot_pick;
 
   iny_axi_burst_lines u_head_lines (
       .addr          (issue_head.addr[15:0]),
@@ -130,9 +120,9 @@ module iny_axi_in_rd
       .wrap_line_mask(head_wrap_mask)
   );
 
-  assign issue_valid = walk_active && (rob_used != (RobW + 1)'(RobDepth));
+  assign issue_valid = walk_active && slot_any;
   assign issue_line  = walk_line;
-  assign issue_slot  = rob_alloc;
+  assign issue_slot  = slot_pick;
   assign issue_take  = issue_valid && issue_ready;
   assign walk_done   = !walk_active || (issue_take && (walk_left == burst_lines_t'(1)));
   assign issue_pop   = walk_done && issue_not_empty;
@@ -149,29 +139,105 @@ module iny_axi_in_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_active <= 1'b0;
-    end else if (walk_done) begin
-      walk_active <= issue_not_empty;
+      walk_first  <= 1'b0;
+    end else begin
+      if (walk_done) walk_active <= issue_not_empty;
+      if (issue_pop) walk_first <= 1'b1;
+      else if (issue_take) walk_first <= 1'b0;
     end
   end
+
+  logic walk_inactive;
 
   always_ff @(posedge clk) begin
     if (issue_pop) begin
       walk_line <= issue_head.addr[AddrW-1:LineOffsetW];
       walk_left <= head_lines;
       walk_wrap_mask <= head_wrap_mask;
+      walk_id <= issue_head.id;
+      walk_inactive <= issue_head.inactive;
+      walk_param <= '{
+          offset: issue_head.addr[OffsetW-1:0],
+          len: issue_head.len,
+          size: issue_head.size,
+          kind: issue_head.kind
+      };
     end else if (issue_take) begin
       walk_line <= walk_next_line;
       walk_left <= walk_left - 1'b1;
     end
   end
 
+  assign issue_inactive = walk_inactive;
+
+  // SLOT FREE LIST
+  // Slots leave in R order per ID, which is not allocation order, so a free vector replaces the
+  // ring. A burst longer than the buffer still drains because its own slots come back as R leaves.
+  logic [RobDepth-1:0] slot_free;
+  logic [RobW:0] rob_used;
+  logic line_free;
+  rob_slot_t cur_slot;
+
+  always_comb begin
+    slot_pick = '0;
+    for (int i = RobDepth - 1; i >= 0; i--) begin
+      if (slot_free[i]) slot_pick = rob_slot_t'(i);
+    end
+  end
+
+  assign slot_any = (slot_free != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_free <= '1;
+      rob_used  <= '0;
+    end else begin
+      if (issue_take) slot_free[slot_pick] <= 1'b0;
+      if (line_free) slot_free[cur_slot] <= 1'b1;
+      rob_used <= rob_used + (RobW + 1)'(issue_take) - (RobW + 1)'(line_free);
+    end
+  end
+
+  // PER-ID SLOT LISTS
+  // Each ID links its slots in AR order. The head of an ID that is not being returned is always
+  // the first line of a burst, whose slot holds the beat walk of that burst.
+  logic [NumIds-1:0] id_busy;
+  rob_slot_t id_head[NumIds];
+  rob_slot_t id_tail[NumIds];
+  rob_slot_t slot_next[RobDepth];
+  walk_param_t slot_param[RobDepth];
+  axi_id_t cur_id;
+  logic pop_last;
+  logic push_link;
+
+  assign pop_last  = line_free && (id_head[cur_id] == id_tail[cur_id]);
+  assign push_link = issue_take && id_busy[walk_id] && !(pop_last && (cur_id == walk_id));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+    end else begin
+      if (pop_last) id_busy[cur_id] <= 1'b0;
+      if (issue_take) id_busy[walk_id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_free && !pop_last) id_head[cur_id] <= slot_next[id_head[cur_id]];
+    if (issue_take) begin
+      id_tail[walk_id] <= slot_pick;
+      if (!push_link) id_head[walk_id] <= slot_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_link) slot_next[id_tail[walk_id]] <= slot_pick;
+    if (issue_take && walk_first) slot_param[slot_pick] <= walk_param;
+  end
+
   // REORDER BUFFER
-  // A slot is taken when its line operation enters the output queue and freed in R order, so the
-  // buffer is a ring. A burst longer than the ring still drains because slots return as R leaves.
   logic [RobDepth-1:0] rob_filled;
   logic [RobDepth-1:0] rob_error;
-  rob_slot_t rob_head;
-  logic rob_free;
   line_data_t rob_rdata;
   logic beat_step;
 
@@ -181,7 +247,7 @@ module iny_axi_in_rd
   ) u_rob_data (
       .clk    (clk),
       .rd_en  (beat_step),
-      .rd_addr(rob_head),
+      .rd_addr(cur_slot),
       .rd_data(rob_rdata),
       .wr_en  (rdret_valid),
       .wr_addr(rdret_slot),
@@ -193,48 +259,77 @@ module iny_axi_in_rd
     if (!rst_n) begin
       rob_filled <= '0;
       rob_error  <= '0;
-      rob_head   <= '0;
-      rob_alloc  <= '0;
-      rob_used   <= '0;
     end else begin
       if (rdret_valid) begin
         rob_filled[rdret_slot] <= 1'b1;
         rob_error[rdret_slot]  <= rdret_error;
       end
-      if (rob_free) begin
-        rob_filled[rob_head] <= 1'b0;
-        rob_head <= rob_head + 1'b1;
-      end
-      if (issue_take) rob_alloc <= rob_alloc + 1'b1;
-      rob_used <= rob_used + (RobW + 1)'(issue_take) - (RobW + 1)'(rob_free);
+      if (line_free) rob_filled[cur_slot] <= 1'b0;
     end
   end
 
-  // BEAT WALKER
+  // BURST SELECT
+  // R moves from ID to ID at burst boundaries. An ID whose first line has arrived is picked
+  // round robin, and the ID being returned waits for the next pick because its head moves.
   logic beat_active;
   logic beat_line_last;
   logic beat_burst_last;
   logic beat_load;
-  axi_id_t beat_id;
+  logic [NumIds-1:0] id_ready;
+  logic [NumIds-1:0] id_grant;
+  axi_id_t grant_id;
+  rob_slot_t grant_slot;
+  walk_param_t grant_param;
   logic [1:0] out_count;
   logic read_valid;
-  logic read_last;
-  axi_id_t read_id;
-  logic [1:0] read_resp;
 
-  assign beat_step  = beat_active && rob_filled[rob_head] && ((out_count + 2'(read_valid)) < 2'(OutDepth));
-  assign beat_load  = return_not_empty && (!beat_active || (beat_step && beat_burst_last));
-  assign return_pop = beat_load;
-  assign rob_free   = beat_step && beat_line_last;
+  always_comb begin
+    for (int id = 0; id < NumIds; id++) begin
+      id_ready[id] = id_busy[id] && rob_filled[id_head[id]] && !(beat_active && (cur_id == axi_id_t'(id)));
+    end
+  end
+
+  iny_rr_arb #(
+      .Width(NumIds)
+  ) u_id_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(id_ready),
+      .advance(beat_load),
+      .grant  (id_grant)
+  );
+
+  always_comb begin
+    grant_id = '0;
+    for (int id = 0; id < NumIds; id++) begin
+      if (id_grant[id]) grant_id = axi_id_t'(id);
+    end
+  end
+
+  assign grant_slot = id_head[grant_id];
+  assign grant_param = slot_param[grant_slot];
+  assign cur_slot = id_head[cur_id];
+  assign beat_step = beat_active && id_busy[cur_id] && rob_filled[cur_slot] &&
+      ((out_count + 2'(read_valid)) < 2'(OutDepth));
+  assign beat_load = (id_ready != '0) && (!beat_active || (beat_step && beat_burst_last));
+  assign line_free = beat_step && beat_line_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_id <= '0;
+    end else if (beat_load) begin
+      cur_id <= grant_id;
+    end
+  end
 
   iny_axi_burst u_beat (
       .clk        (clk),
       .rst_n      (rst_n),
       .load       (beat_load),
-      .load_offset(return_head.offset),
-      .load_size  (return_head.size),
-      .load_len   (return_head.len),
-      .load_kind  (return_head.kind),
+      .load_offset(grant_param.offset),
+      .load_size  (grant_param.size),
+      .load_len   (grant_param.len),
+      .load_kind  (grant_param.kind),
       .step       (beat_step),
       .active     (beat_active),
       /* verilator lint_off PINCONNECTEMPTY */  // R lanes follow the address, no line bits needed
@@ -247,17 +342,16 @@ module iny_axi_in_rd
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  always_ff @(posedge clk) begin
-    if (beat_load) beat_id <= return_head.id;
-  end
-
   // R OUTPUT
   // The reorder data arrives one cycle after the read, so a beat is started only while the output
   // queue has room for it and the beat already in flight.
+  logic read_last;
+  axi_id_t read_id;
+  logic [1:0] read_resp;
   beat_t out_push;
   beat_t out_head;
-  logic  out_not_empty;
-  logic  out_pop;
+  logic out_not_empty;
+  logic out_pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -269,9 +363,9 @@ module iny_axi_in_rd
 
   always_ff @(posedge clk) begin
     if (beat_step) begin
-      read_id   <= beat_id;
+      read_id   <= cur_id;
       read_last <= beat_burst_last;
-      read_resp <= rob_error[rob_head] ? AXI_SLVERR : AXI_OKAY;
+      read_resp <= rob_error[cur_slot] ? AXI_SLVERR : AXI_OKAY;
     end
   end
 

@@ -5,6 +5,7 @@ module iny_axi_in_wr
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       ports_open,
+    input  logic                       link_active,
     input  logic                       awvalid,
     output logic                       awready,
     input  axi_id_t                    awid,
@@ -28,6 +29,8 @@ module iny_axi_in_wr
     output line_strb_t                 wbuf_rd_strb,
     input  logic                       wbuf_free_valid,
     input  wbuf_idx_t                  wbuf_free_idx,
+    input  logic                       drop_valid,
+    input  wbuf_idx_t                  drop_idx,
     output logic                       open_valid,
     output burst_t                     open_burst,
     output burst_lines_t               open_lines,
@@ -40,6 +43,7 @@ module iny_axi_in_wr
     output logic                       seg_full,
     output wr_class_e                  seg_class,
     output wbuf_idx_t                  seg_wbuf_idx,
+    output logic                       seg_inactive,
     output burst_t                     seg_burst,
     output axi_id_t                    seg_id
 );
@@ -57,6 +61,7 @@ module iny_axi_in_wr
     logic [2:0]         size;
     logic [1:0]         kind;
     wr_class_e          wr_class;
+    logic               inactive;
   } aw_entry_t;
 
   typedef struct packed {
@@ -71,6 +76,7 @@ module iny_axi_in_wr
     wbuf_idx_t  wbuf_idx;
     burst_t     burst;
     axi_id_t    id;
+    logic       inactive;
   } seg_entry_t;
 
   // AW ACCEPT
@@ -90,7 +96,8 @@ module iny_axi_in_wr
           len: awlen,
           size: awsize,
           kind: awburst,
-          wr_class: wr_class_e'(awuser)
+          wr_class: wr_class_e'(awuser),
+          inactive: !link_active
       };
 
   iny_fifo #(
@@ -304,6 +311,7 @@ module iny_axi_in_wr
   wr_class_e w_class;
   burst_t w_burst;
   axi_id_t w_id;
+  logic w_inactive;
 
   assign walk_pop = walk_not_empty && (!beat_active || (w_fire && beat_burst_last));
 
@@ -332,6 +340,7 @@ module iny_axi_in_wr
       w_class <= walk_head.aw.wr_class;
       w_burst <= walk_head.burst;
       w_id <= walk_head.aw.id;
+      w_inactive <= walk_head.aw.inactive;
     end else if (w_fire && beat_carry) begin
       w_upper <= w_upper_next;
       w_upper_next <= w_upper_next + 1'b1;
@@ -359,6 +368,7 @@ module iny_axi_in_wr
     release_onehot = '0;
     if (wbuf_rd_valid && wbuf_rd_release) release_onehot[wbuf_rd_idx] = 1'b1;
     if (wbuf_free_valid) release_onehot[wbuf_free_idx] = 1'b1;
+    if (drop_valid) release_onehot[drop_idx] = 1'b1;
     alloc_onehot = '0;
     if (alloc) alloc_onehot[free_pick] = 1'b1;
   end
@@ -468,7 +478,8 @@ module iny_axi_in_wr
           wr_class: w_class,
           wbuf_idx: beat_idx,
           burst: w_burst,
-          id: w_id
+          id: w_id,
+          inactive: w_inactive
       };
 
   iny_fifo #(
@@ -495,5 +506,6 @@ module iny_axi_in_wr
   assign seg_wbuf_idx = seg_head.wbuf_idx;
   assign seg_burst = seg_head.burst;
   assign seg_id = seg_head.id;
+  assign seg_inactive = seg_head.inactive;
 
 endmodule

@@ -2,14 +2,15 @@
 module iny_ord
   import iny_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-          iny_ord_if.ord  ord,
-          iny_cmpl_if.ord cmpl,
-          iny_csr_if.unit csr
+    input logic                          clk,
+    input logic                          rst_n,
+          iny_ord_if.ord                 ord,
+          iny_cmpl_if.ord                cmpl,
+          iny_csr_if.unit                csr,
+    input logic           [NumPorts-1:0] wr_weak_orphaned
 );
 
-  localparam int unsigned HitW = $clog2(NumCmplSrc + 1);
+  localparam int unsigned HitW = $clog2(NumCmplSrc + 2);
   localparam int unsigned WeakW = 8;
 
   // COMPLETION REGISTER
@@ -52,6 +53,10 @@ module iny_ord
           if (cmpl_q[lane].error) error_hit[p][cmpl_q[lane].burst] = 1'b1;
           if (cmpl_q[lane].weak_write) weak_hits[p] = weak_hits[p] + 1'b1;
         end
+      end
+      if (ord.fail_valid[p]) begin
+        hits[p][ord.fail_burst[p]] = hits[p][ord.fail_burst[p]] + 1'b1;
+        error_hit[p][ord.fail_burst[p]] = 1'b1;
       end
     end
   end
@@ -162,8 +167,11 @@ module iny_ord
     end
   end
 
+  // An orphaned weak write has already sent its error completion and left the count, so its
+  // orphaned flag holds the fence until the late message frees its CQID.
   for (genvar p = 0; p < NumPorts; p++) begin : g_pending
-    assign ord.weak_pending[p] = (weak_count[p] != '0);
+    assign ord.weak_pending[p]  = (weak_count[p] != '0) || wr_weak_orphaned[p];
+    assign ord.weak_orphaned[p] = wr_weak_orphaned[p];
   end
 
   // No control register acts on this unit. The port keeps the unit interfaces uniform.

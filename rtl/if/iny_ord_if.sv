@@ -15,6 +15,11 @@ interface iny_ord_if;
   // ordered-ID fence
   logic [NumPorts-1:0] weak_issue;  // a weak line operation entered a bank
   logic [NumPorts-1:0] weak_pending;  // earlier weak writes still outstanding
+  logic [NumPorts-1:0] weak_orphaned;  // an orphaned weak write of the port holds the fence
+
+  // a write line failed at the fence without entering a bank
+  logic [NumPorts-1:0] fail_valid;
+  burst_t fail_burst[NumPorts];
 
   modport port(
       output open_valid,
@@ -24,7 +29,10 @@ interface iny_ord_if;
       input done_burst,
       input done_error,
       output weak_issue,
-      input weak_pending
+      input weak_pending,
+      input weak_orphaned,
+      output fail_valid,
+      output fail_burst
   );
   modport ord(
       input open_valid,
@@ -34,6 +42,9 @@ interface iny_ord_if;
       output done_burst,
       output done_error,
       input weak_issue,
-      output weak_pending
+      output weak_pending,
+      output weak_orphaned,
+      input fail_valid,
+      input fail_burst
   );
 endinterface
