@@ -206,6 +206,7 @@ package iny_pkg;
     rob_slot_t rob_slot;  // reads
     wbuf_idx_t wbuf_idx;  // writes
     burst_t burst;  // writes
+    logic inactive;  // address handshake before link activation: fail without a D2H message
   } line_op_t;
 
   // DATA-ARRAY OPERATIONS (bank S3 to data bank)
@@ -260,6 +261,7 @@ package iny_pkg;
     go_state_e go_state;
     logic poison;
     logic orphan;  // timed out: install, answer nothing
+    logic timeout;  // answer the AXI operation with SLVERR now and keep the tracker
     logic aborted;  // link down: free the way, answer with an error
     logic no_allocate;
     lop_kind_e kind;

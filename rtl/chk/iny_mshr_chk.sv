@@ -5,19 +5,25 @@ module iny_mshr_chk
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic age_tick,
 
     input logic [RdTrkPerBank-1:0] busy,
     input logic [RdTrkPerBank-1:0] go_received,
     input logic [RdTrkPerBank-1:0] data_received,
     input logic [RdTrkPerBank-1:0] expect_no_data,
     input logic [RdTrkPerBank-1:0] queued,
+    input logic [RdTrkPerBank-1:0] orphaned,
+    input logic [RdTrkPerBank-1:0] timeout_due,
 
     input logic                                  free_valid,
     input rd_trk_t                               free_idx,
     input logic                                  free_full,
     input logic     [$clog2(RdTrkPerBank+1)-1:0] free_count,
     input logic                                  init_active,
+    input logic                                  free_push,
+    input rd_trk_t                               free_push_idx,
     input logic                                  alloc_valid,
+    input logic                                  alloc_no_data,
     input logic                                  retire_valid,
     input rd_trk_t                               retire_idx,
     input logic                                  install_valid,
@@ -29,9 +35,10 @@ module iny_mshr_chk
     input logic          data_valid,
     input rd_trk_t       data_idx,
 
-    input logic       fill_rd_valid,
-    input logic [1:0] fill_write,
-    input logic [1:0] fill_read,
+    input logic          fill_rd_valid,
+    input rd_trk_t       fill_rd_idx,
+    input logic    [1:0] fill_write,
+    input logic    [1:0] fill_read,
 
     input logic                                  req_valid,
     input logic                                  req_ready,
@@ -45,27 +52,134 @@ module iny_mshr_chk
 );
 
   localparam int unsigned NumTrk = RdTrkPerBank;
+  localparam int unsigned TimeoutTicks = 8;
+  localparam int unsigned FillReadBound = 4096;  // far above any data queue wait
 
   // REFERENCE FLAGS
-  // Kept here from the handshakes alone, independent of the tracker flags in the design.
+  // Kept here from the handshakes alone, independent of the tracker flags in the design. A
+  // timeout install does not count as the install of the tracker.
   logic [NumTrk-1:0] allocated;
   logic [NumTrk-1:0] req_sent;
   logic [NumTrk-1:0] installed;
+  logic [NumTrk-1:0] install_aborted;
+  logic [NumTrk-1:0] timeout_sent;
+  logic [NumTrk-1:0] go_seen;
+  logic [NumTrk-1:0] data_seen;
+  logic [NumTrk-1:0] no_data;
+  logic [NumTrk-1:0] picked;
+  logic [NumTrk-1:0] listed;  // index sits in the free list
+  logic [NumTrk-1:0] fill_owed;  // fill entry written and not yet read by its install
+  logic [NumTrk-1:0] fill_retired;  // owed by an install that has already retired
+  logic [NumTrk-1:0] go_now;
+  logic [NumTrk-1:0] data_now;
+  logic [NumTrk-1:0] waiting;
+  logic [NumTrk-1:0] orphaned_before;
+  logic [NumTrk-1:0] eighth_tick;  // this tick is the eighth one waited
+  logic [NumTrk-1:0] eighth_tick_before;
+  int                ticks_waited                                                     [NumTrk];
+  int                fill_wait                                                        [NumTrk];
+  logic              install_taken;
+  logic              normal_taken;
+  logic              timeout_taken;
+
+  assign install_taken = install_valid && install_ready;
+  assign normal_taken  = install_taken && !install.timeout;
+  assign timeout_taken = install_taken && install.timeout;
+
+  // messages applied in this cycle already end the wait
+  always_comb begin
+    go_now   = go_seen;
+    data_now = data_seen | no_data;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rsp_valid[lane]) go_now[rsp_idx[lane]] = 1'b1;
+    end
+    if (data_valid) data_now[data_idx] = 1'b1;
+  end
+
+  assign waiting = allocated & ~orphaned & ~(go_now & data_now) & ~picked & {NumTrk{!abort}};
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      eighth_tick[i] = age_tick && waiting[i] && (ticks_waited[i] == TimeoutTicks - 1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      allocated <= '0;
-      req_sent  <= '0;
-      installed <= '0;
+      eighth_tick_before <= '0;
     end else begin
-      if (alloc_valid) begin
-        allocated[free_idx] <= 1'b1;
-        req_sent[free_idx]  <= 1'b0;
-        installed[free_idx] <= 1'b0;
+      eighth_tick_before <= eighth_tick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated       <= '0;
+      req_sent        <= '0;
+      installed       <= '0;
+      install_aborted <= '0;
+      timeout_sent    <= '0;
+      go_seen         <= '0;
+      data_seen       <= '0;
+      no_data         <= '0;
+      picked          <= '0;
+      listed          <= '0;
+      fill_owed       <= '0;
+      fill_retired    <= '0;
+      orphaned_before <= '0;
+      for (int i = 0; i < NumTrk; i++) ticks_waited[i] <= 0;
+      for (int i = 0; i < NumTrk; i++) fill_wait[i] <= 0;
+    end else begin
+      orphaned_before <= orphaned;
+      for (int i = 0; i < NumTrk; i++) begin
+        if (age_tick && waiting[i]) ticks_waited[i] <= ticks_waited[i] + 1;
       end
-      if (retire_valid) allocated[retire_idx] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rsp_valid[lane]) go_seen[rsp_idx[lane]] <= 1'b1;
+      end
+      if (data_valid) begin
+        data_seen[data_idx] <= 1'b1;
+        fill_owed[data_idx] <= 1'b1;
+      end
+      for (int i = 0; i < NumTrk; i++) begin
+        fill_wait[i] <= fill_retired[i] ? fill_wait[i] + 1 : 0;
+      end
+      if (fill_rd_valid) begin
+        fill_owed[fill_rd_idx]    <= 1'b0;
+        fill_retired[fill_rd_idx] <= 1'b0;
+      end
+      if (install_pick) picked[install_pick_idx] <= 1'b1;
+      if (timeout_taken) begin
+        picked[install.rd_trk]       <= 1'b0;
+        timeout_sent[install.rd_trk] <= 1'b1;
+      end
+      if (normal_taken) begin
+        installed[install.rd_trk]       <= 1'b1;
+        install_aborted[install.rd_trk] <= install.aborted;
+      end
+      if (free_push) listed[free_push_idx] <= 1'b1;
+      if (alloc_valid) begin
+        allocated[free_idx]    <= 1'b1;
+        req_sent[free_idx]     <= 1'b0;
+        installed[free_idx]    <= 1'b0;
+        timeout_sent[free_idx] <= 1'b0;
+        go_seen[free_idx]      <= 1'b0;
+        data_seen[free_idx]    <= 1'b0;
+        no_data[free_idx]      <= alloc_no_data;
+        picked[free_idx]       <= 1'b0;
+        listed[free_idx]       <= 1'b0;
+        ticks_waited[free_idx] <= 0;
+      end
+      // An install aborted here, or at its S3 after link-down, never reads the fill entry.
+      if (retire_valid) begin
+        allocated[retire_idx] <= 1'b0;
+        if (abort || install_aborted[retire_idx]) begin
+          fill_owed[retire_idx] <= 1'b0;
+        end else begin
+          fill_retired[retire_idx] <= fill_owed[retire_idx];
+        end
+      end
       if (req_valid && req_ready) req_sent[req.cqid[RdTrkW-1:0]] <= 1'b1;
-      if (install_valid && install_ready) installed[install.rd_trk] <= 1'b1;
     end
   end
 
@@ -79,8 +193,19 @@ module iny_mshr_chk
   a_retire_once :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> allocated[retire_idx] && busy[retire_idx]);
 
+  // A timeout install never retires its tracker.
   a_retire_after_install :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> installed[retire_idx]);
+
+  // Each CQID goes back to the free list exactly once per allocation.
+  a_free_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !listed[free_push_idx]);
+
+  a_alloc_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> listed[free_idx]);
+
+  a_retire_not_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> !listed[retire_idx]);
 
   a_busy_matches :
   assert property (@(posedge clk) disable iff (!rst_n) busy == allocated);
@@ -110,18 +235,16 @@ module iny_mshr_chk
 
   // INSTALLS
   a_install_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> busy[install.rd_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid |-> busy[install.rd_trk] && allocated[install.rd_trk]);
 
   a_install_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      install_valid && !install.aborted |-> go_received[install.rd_trk] &&
+      install_valid && !install.aborted && !install.timeout |-> go_received[install.rd_trk] &&
       (data_received[install.rd_trk] || expect_no_data[install.rd_trk]));
 
   a_install_once :
   assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !installed[install.rd_trk]);
-
-  a_install_orphan_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !install.orphan);
 
   a_install_stable :
   assert property (@(posedge clk) disable iff (!rst_n) install_valid && !install_ready |=> install_valid && $stable(
@@ -134,7 +257,8 @@ module iny_mshr_chk
   // GO and data applied in the pick cycle count as received
   a_install_pick_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      install_pick && !abort |-> busy[install_pick_idx] && !queued[install_pick_idx] &&
+      install_pick && !abort && !timeout_due[install_pick_idx] |-> busy[install_pick_idx] &&
+      !queued[install_pick_idx] &&
       (go_received[install_pick_idx] || (rsp_valid[0] && (rsp_idx[0] == install_pick_idx)) ||
        (rsp_valid[1] && (rsp_idx[1] == install_pick_idx))) &&
       (data_received[install_pick_idx] || expect_no_data[install_pick_idx] ||
@@ -158,7 +282,75 @@ module iny_mshr_chk
   a_queued_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (queued & ~busy) == '0);
 
+  // TIMEOUTS AND ORPHANS
+  a_orphaned_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~busy) == '0);
+
+  a_orphaned_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~allocated) == '0);
+
+  a_timeout_due_orphaned :
+  assert property (@(posedge clk) disable iff (!rst_n) (timeout_due & ~orphaned) == '0);
+
+  a_timeout_install_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install.timeout |-> orphaned[install.rd_trk] && !timeout_sent[install.rd_trk]);
+
+  a_timeout_install_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install.timeout |-> !install.aborted && !install.orphan && !install.poison &&
+      (install.go_state == GO_ERR));
+
+  // The late install of an orphan comes after its timeout install and answers nothing.
+  a_orphan_install_after_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install.orphan |-> orphaned[install.rd_trk] && timeout_sent[install.rd_trk]);
+
+  a_late_install_is_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && !install.timeout && !install.aborted && orphaned[install.rd_trk] |-> install.orphan);
+
+  // Recovery may abort an orphan whose timeout install had not gone out, and then answers it.
+  a_orphan_answered_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install.aborted && orphaned[install.rd_trk] |->
+      (install.orphan == timeout_sent[install.rd_trk]));
+
+  a_orphan_retire_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && orphaned[retire_idx] |-> timeout_sent[retire_idx] || install_aborted[retire_idx]);
+
+  for (genvar i = 0; i < NumTrk; i++) begin : g_age
+    a_timeout_on_eighth_tick :
+    assert property (@(posedge clk) disable iff (!rst_n) eighth_tick[i] |=> orphaned[i]);
+
+    a_timeout_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n) orphaned[i] && !orphaned_before[i] |-> eighth_tick_before[i]);
+
+    a_orphaned_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        orphaned[i] && !(retire_valid && (retire_idx == rd_trk_t'(i))) |=> orphaned[i]);
+  end
+
   // FILL BUFFER
+  // An entry written by H2D Data is owed to its install until the data bank has read it.
+  a_fill_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> !fill_owed[data_idx]);
+
+  // A reused tracker may be allocated before the read, but has not sent its request yet.
+  a_fill_read_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_rd_valid |-> fill_owed[fill_rd_idx] && !(allocated[fill_rd_idx] && req_sent[fill_rd_idx]));
+
+  // Every install that retired owing a read gets it, or the next request of its tracker waits forever.
+  for (genvar i = 0; i < NumTrk; i++) begin : g_fill
+    a_fill_read_comes :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_wait[i] < int'(FillReadBound));
+  end
+
+  a_req_after_fill_read :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !fill_owed[req.cqid[RdTrkW-1:0]]);
+
   a_fill_single_writer :
   assert property (@(posedge clk) disable iff (!rst_n) (fill_write != '0) |-> data_valid && $onehot(fill_write));
 
@@ -194,17 +386,23 @@ bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .abort           (abort),
+    .age_tick        (age_tick),
     .busy            (busy_q),
     .go_received     (go_q),
     .data_received   (data_q),
     .expect_no_data  (no_data_q),
     .queued          (queued_q),
+    .orphaned        (orphaned_q),
+    .timeout_due     (timeout_due_q),
     .free_valid      (free_valid),
     .free_idx        (free_idx),
     .free_full       (free_full),
     .free_count      (free_count),
     .init_active     (init_active),
+    .free_push       (free_push),
+    .free_push_idx   (free_push_idx),
     .alloc_valid     (alloc_valid),
+    .alloc_no_data   (alloc.opcode == D2H_RD_OWN_NO_DATA),
     .retire_valid    (retire_valid),
     .retire_idx      (retire_idx),
     .install_valid   (install_valid),
@@ -215,6 +413,7 @@ bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .data_valid      (data_valid),
     .data_idx        (data_idx),
     .fill_rd_valid   (fill_rd_valid),
+    .fill_rd_idx     (fill_rd_idx),
     .fill_write      ({g_fill_copy[1].write_here, g_fill_copy[0].write_here}),
     .fill_read       ({g_fill_copy[1].read_here, g_fill_copy[0].read_here}),
     .req_valid       (req_valid),

@@ -341,15 +341,13 @@ module iny_h2d_in
   end
 
   // ERROR LANE
-  logic  [NumErrInputs-1:0] err_push;
-  cqid_t                    err_push_cqid    [NumErrInputs];
-  logic  [NumErrInputs-1:0] err_not_empty;
-  logic  [NumErrInputs-1:0] err_full;
-  cqid_t                    err_head         [NumErrInputs];
-  logic  [NumErrInputs-1:0] err_grant;
-  logic                     err_valid_q;
-  cqid_t                    err_cqid_q;
-  cqid_t                    err_granted_cqid;
+  logic       [NumErrInputs-1:0] err_push;
+  cqid_t                         err_push_cqid [NumErrInputs];
+  logic       [NumErrInputs-1:0] err_not_empty;
+  logic       [NumErrInputs-1:0] err_full;
+  cqid_t                         err_head      [NumErrInputs];
+  err_event_t                    err_head_event[NumErrInputs];
+  logic       [NumErrInputs-1:0] err_taken;
 
   // Illegal messages beyond what the queues hold in a burst are not logged.
   for (genvar src = 0; src < NumErrInputs; src++) begin : g_err_queue
@@ -374,45 +372,27 @@ module iny_h2d_in
         .rst_n    (rst_n),
         .push     (err_push[src]),
         .push_data(err_push_cqid[src]),
-        .pop      (err_grant[src]),
+        .pop      (err_taken[src]),
         .head     (err_head[src]),
         .not_empty(err_not_empty[src]),
         .full     (err_full[src]),
         .count    (count)
     );
+
+    // The tracker line is not known here, so the logged address is zero.
+    assign err_head_event[src] = '{err_class: ERR_PROTOCOL, tag: err_head[src], line: '0};
   end
 
-  iny_rr_arb #(
+  iny_err_merge #(
       .Width(NumErrInputs)
-  ) u_err_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(err_not_empty),
-      .advance(1'b1),
-      .grant  (err_grant)
+  ) u_err_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .err_valid(err_not_empty),
+      .err_in   (err_head_event),
+      .err_taken(err_taken),
+      .out_valid(events.err_valid[ErrSrcH2d]),
+      .out_err  (events.err[ErrSrcH2d])
   );
-
-  always_comb begin
-    err_granted_cqid = '0;
-    for (int src = 0; src < NumErrInputs; src++) begin
-      if (err_grant[src]) err_granted_cqid = err_head[src];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= (err_grant != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    err_cqid_q <= err_granted_cqid;
-  end
-
-  // The tracker line is not known here, so the logged address is zero.
-  assign events.err_valid[ErrSrcH2d] = err_valid_q;
-  assign events.err[ErrSrcH2d] = '{err_class: ERR_PROTOCOL, tag: err_cqid_q, line: '0};
 
 endmodule

@@ -12,6 +12,33 @@ module iny_mshr
           iny_event_if.source events
 );
 
+  localparam int unsigned TickW = 24;  // TIMEOUT_TICK.TICK
+
+  // AGE TICK
+  // One counter for every read tracker. The period is registered first, so a new TIMEOUT_TICK
+  // applies from the next cycle, and a count already past a smaller new period ticks at once.
+  logic             tick_enable_q;
+  logic [TickW-1:0] tick_last_q;  // period minus one
+  logic [TickW-1:0] tick_count_q;
+  logic             tick_end;
+  logic             age_tick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_enable_q <= 1'b0;
+      tick_last_q   <= '0;
+      tick_count_q  <= '0;
+      age_tick_q    <= 1'b0;
+    end else begin
+      tick_enable_q <= (csr.ctrl.timeout_tick != '0);
+      tick_last_q   <= csr.ctrl.timeout_tick - 1'b1;
+      tick_count_q  <= (!tick_enable_q || tick_end) ? '0 : tick_count_q + 1'b1;
+      age_tick_q    <= tick_end;
+    end
+  end
+
+  assign tick_end = tick_enable_q && (tick_count_q >= tick_last_q);
+
   // BANK SLICES
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_busy;
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_go_received;
@@ -19,6 +46,7 @@ module iny_mshr
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_expect_no_data;
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_shared_only;
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_own;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_orphaned;
   logic       [NumBanks-1:0]                   bank_err_valid;
   err_event_t                                  bank_err            [NumBanks];
   logic       [NumBanks-1:0]                   bank_err_grant;
@@ -38,6 +66,7 @@ module iny_mshr
         .clk           (clk),
         .rst_n         (rst_n),
         .abort         (!csr.link_active),
+        .age_tick      (age_tick_q),
         .lookup_valid  (rt.lookup_valid[b]),
         .lookup_line   (rt.lookup_line[b]),
         .match_valid   (rt.match_valid[b]),
@@ -48,6 +77,7 @@ module iny_mshr
         .expect_no_data(bank_expect_no_data[b]),
         .shared_only   (bank_shared_only[b]),
         .own           (bank_own[b]),
+        .orphaned      (bank_orphaned[b]),
         .free_valid    (rt.free_valid[b]),
         .alloc_valid   (rt.alloc_valid[b]),
         .alloc         (rt.alloc[b]),
@@ -78,6 +108,7 @@ module iny_mshr
   // LIVE FLAGS
   assign rt.busy               = bank_busy;
   assign rt.go_received        = bank_go_received;
+  assign rt.orphaned           = bank_orphaned;
   assign h2d_rt.busy           = bank_busy;
   assign h2d_rt.go_received    = bank_go_received;
   assign h2d_rt.data_received  = bank_data_received;
@@ -86,40 +117,16 @@ module iny_mshr
   assign h2d_rt.own            = bank_own;
 
   // ERROR LANE
-  logic       err_valid_q;
-  err_event_t err_q;
-  err_event_t err_granted;
-
-  iny_rr_arb #(
+  iny_err_merge #(
       .Width(NumBanks)
-  ) u_err_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(bank_err_valid),
-      .advance(1'b1),
-      .grant  (bank_err_grant)
+  ) u_err_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .err_valid(bank_err_valid),
+      .err_in   (bank_err),
+      .err_taken(bank_err_grant),
+      .out_valid(events.err_valid[ErrSrcMshr]),
+      .out_err  (events.err[ErrSrcMshr])
   );
-
-  always_comb begin
-    err_granted = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (bank_err_grant[b]) err_granted = bank_err[b];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= (bank_err_grant != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    err_q <= err_granted;
-  end
-
-  assign events.err_valid[ErrSrcMshr] = err_valid_q;
-  assign events.err[ErrSrcMshr]       = err_q;
 
 endmodule

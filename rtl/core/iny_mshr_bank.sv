@@ -6,7 +6,8 @@ module iny_mshr_bank
 ) (
     input logic clk,
     input logic rst_n,
-    input logic abort,  // link down: every busy tracker installs as an abort
+    input logic abort,    // link down: every busy tracker installs as an abort
+    input logic age_tick, // one TIMEOUT_TICK period has passed
 
     // same-line lookup
     input  logic       lookup_valid,
@@ -21,6 +22,7 @@ module iny_mshr_bank
     output logic [RdTrkPerBank-1:0] expect_no_data,
     output logic [RdTrkPerBank-1:0] shared_only,
     output logic [RdTrkPerBank-1:0] own,
+    output logic [RdTrkPerBank-1:0] orphaned,
 
     // allocation
     output logic      free_valid,
@@ -61,6 +63,10 @@ module iny_mshr_bank
 
   localparam int unsigned NumTrk = RdTrkPerBank;
   localparam int unsigned NumFillCopies = 2;
+  localparam int unsigned AgeW = 3;
+  localparam int unsigned AgeLimit = 7;  // the next tick is the eighth and times the tracker out
+
+  typedef logic [AgeW-1:0] age_t;
 
   // Install payload kept in a register file. The line is a second copy of the CAM entry, read
   // here to avoid a 64-way line multiplexer on the install path.
@@ -99,14 +105,27 @@ module iny_mshr_bank
   logic       [NumTrk-1:0] shared_q;
   logic       [NumTrk-1:0] own_q;
   logic       [NumTrk-1:0] poison_q;
-  go_state_e               go_state_q                                        [NumTrk];
-  line_addr_t              line_q                                            [NumTrk];
+  logic       [NumTrk-1:0] orphaned_q;  // timed out, waits for its late messages
+  logic       [NumTrk-1:0] timeout_due_q;  // timed out, timeout install not yet picked
+  logic       [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
+  age_t                    age_q                                                        [NumTrk];
+  go_state_e               go_state_q                                                   [NumTrk];
+  line_addr_t              line_q                                                       [NumTrk];
 
   logic                    install_pick;
   rd_trk_t                 install_pick_idx;
   rd_trk_t                 free_idx;  // tracker taken by the next allocation
   logic       [NumTrk-1:0] go_applied;
   logic       [NumTrk-1:0] data_applied;
+  logic       [NumTrk-1:0] install_complete;
+  logic       [NumTrk-1:0] waiting;
+  logic       [NumTrk-1:0] age_step;
+  logic       [NumTrk-1:0] timeout_now;
+  logic                    timeout_taken;
+  logic                    install_taken;
+  logic                    read_abort;
+  logic                    read_timeout;
+  rd_trk_t                 read_idx;
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
@@ -115,34 +134,74 @@ module iny_mshr_bank
     end
   end
 
+  // AGE AND TIMEOUT
+  // A tracker ages while it still waits for a host message. A tracker that has everything, or
+  // has been picked for its install, is not waiting on the host and never times out.
+  assign install_complete = (go_q | go_applied) & (data_q | data_applied | no_data_q);
+  assign waiting = busy_q & ~orphaned_q & ~queued_q & ~install_complete & {NumTrk{!abort}};
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      age_step[i]    = age_tick && waiting[i] && (age_q[i] != age_t'(AgeLimit));
+      timeout_now[i] = age_tick && waiting[i] && (age_q[i] == age_t'(AgeLimit));
+    end
+  end
+
+  assign timeout_taken = install_taken && read_timeout;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q    <= '0;
-      go_q      <= '0;
-      data_q    <= '0;
-      queued_q  <= '0;
-      no_data_q <= '0;
-      shared_q  <= '0;
-      own_q     <= '0;
+      busy_q        <= '0;
+      go_q          <= '0;
+      data_q        <= '0;
+      queued_q      <= '0;
+      no_data_q     <= '0;
+      shared_q      <= '0;
+      own_q         <= '0;
+      orphaned_q    <= '0;
+      timeout_due_q <= '0;
+      reads_fill_q  <= '0;
+      for (int i = 0; i < NumTrk; i++) age_q[i] <= '0;
     end else begin
       for (int i = 0; i < NumTrk; i++) begin
         if (alloc_valid && (free_idx == rd_trk_t'(i))) begin
-          busy_q[i]    <= 1'b1;
-          go_q[i]      <= 1'b0;
-          data_q[i]    <= 1'b0;
-          queued_q[i]  <= 1'b0;
-          no_data_q[i] <= (alloc.opcode == D2H_RD_OWN_NO_DATA);
-          shared_q[i]  <= (alloc.opcode == D2H_RD_SHARED);
-          own_q[i]     <= (alloc.opcode == D2H_RD_OWN) || (alloc.opcode == D2H_RD_OWN_NO_DATA);
+          busy_q[i]        <= 1'b1;
+          go_q[i]          <= 1'b0;
+          data_q[i]        <= 1'b0;
+          queued_q[i]      <= 1'b0;
+          no_data_q[i]     <= (alloc.opcode == D2H_RD_OWN_NO_DATA);
+          shared_q[i]      <= (alloc.opcode == D2H_RD_SHARED);
+          own_q[i]         <= (alloc.opcode == D2H_RD_OWN) || (alloc.opcode == D2H_RD_OWN_NO_DATA);
+          orphaned_q[i]    <= 1'b0;
+          timeout_due_q[i] <= 1'b0;
+          age_q[i]         <= '0;
         end else if (retire_valid && (retire_idx == rd_trk_t'(i))) begin
-          busy_q[i]   <= 1'b0;
-          go_q[i]     <= 1'b0;
-          data_q[i]   <= 1'b0;
-          queued_q[i] <= 1'b0;
+          busy_q[i]        <= 1'b0;
+          go_q[i]          <= 1'b0;
+          data_q[i]        <= 1'b0;
+          queued_q[i]      <= 1'b0;
+          orphaned_q[i]    <= 1'b0;
+          timeout_due_q[i] <= 1'b0;
         end else begin
           if (go_applied[i]) go_q[i] <= 1'b1;
           if (data_applied[i]) data_q[i] <= 1'b1;
-          if (install_pick && (install_pick_idx == rd_trk_t'(i))) queued_q[i] <= 1'b1;
+          if (age_step[i]) age_q[i] <= age_q[i] + 1'b1;
+          if (timeout_now[i]) begin
+            orphaned_q[i]    <= 1'b1;
+            timeout_due_q[i] <= 1'b1;
+          end
+
+          // The timeout install leaves the tracker waiting, so it can be picked again.
+          if (install_pick && (install_pick_idx == rd_trk_t'(i))) begin
+            queued_q[i]      <= 1'b1;
+            timeout_due_q[i] <= 1'b0;
+          end else if (timeout_taken && (read_idx == rd_trk_t'(i))) begin
+            queued_q[i] <= 1'b0;
+          end
+        end
+
+        if (install_taken && !read_timeout && (read_idx == rd_trk_t'(i))) begin
+          reads_fill_q[i] <= !read_abort && !no_data_q[i];
         end
       end
     end
@@ -165,16 +224,17 @@ module iny_mshr_bank
   assign expect_no_data = no_data_q;
   assign shared_only    = shared_q;
   assign own            = own_q;
+  assign orphaned       = orphaned_q;
 
   // FREE LIST
   // The list is filled with every index after reset, one per cycle, so nothing is free until then.
-  logic    init_active;
-  rd_trk_t init_idx;
-  logic    free_push;
-  rd_trk_t free_push_idx;
-  logic    free_not_empty;
-  logic    free_full;
-  logic [$clog2(NumTrk+1)-1:0] free_count;
+  logic                           init_active;
+  rd_trk_t                        init_idx;
+  logic                           free_push;
+  rd_trk_t                        free_push_idx;
+  logic                           free_not_empty;
+  logic                           free_full;
+  logic    [$clog2(NumTrk+1)-1:0] free_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,6 +265,27 @@ module iny_mshr_bank
   );
 
   assign free_valid = free_not_empty && !init_active;
+
+  // FILL ENTRY HOLD
+  // A tracker retires at its install's S3, a few cycles before the data bank reads its fill
+  // entry, and may be allocated again at once. Its new request waits until that read, so no H2D
+  // Data for the new use can overwrite a line still to be installed. An install that reaches S3
+  // after link-down reads nothing.
+  logic [NumTrk-1:0] fill_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_owed_q <= '0;
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        if (retire_valid && (retire_idx == rd_trk_t'(i))) begin
+          fill_owed_q[i] <= reads_fill_q[i] && !abort;
+        end else if (fill_rd_valid && (fill_rd_idx == rd_trk_t'(i))) begin
+          fill_owed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // SAME-LINE CAM
   logic [NumTrk-1:0] line_hit;
@@ -290,8 +371,8 @@ module iny_mshr_bank
 
   assign req_rst_n = rst_n && !abort;
   assign req_push_entry = '{opcode: alloc.opcode, idx: free_idx};
-  assign req_load = req_not_empty && (!req_valid || req_ready);
-  assign req_bypass = alloc_valid && !req_not_empty && (!req_valid || req_ready);
+  assign req_load = req_not_empty && !fill_owed_q[req_head.idx] && (!req_valid || req_ready);
+  assign req_bypass = alloc_valid && !req_not_empty && !fill_owed_q[free_idx] && (!req_valid || req_ready);
   assign req_push = alloc_valid && !req_bypass;
 
   always_ff @(posedge clk) begin
@@ -320,15 +401,20 @@ module iny_mshr_bank
   // A tracker may be picked in the cycle its last GO or data is applied. The pick reads the
   // register file at once and is made only when the read stage is free or drains this cycle.
   // While the link is down every busy tracker is picked, one per cycle, whatever it has received.
+  // A timed-out tracker sends its timeout install before the install of its late messages.
   logic [NumTrk-1:0] install_ready_trk;
-  logic [NumTrk-1:0] install_complete;
   logic [NumTrk-1:0] install_grant;
   logic              read_free;
+  logic              pick_timeout;
+  logic              pick_orphan;
 
-  assign install_complete = (go_q | go_applied) & (data_q | data_applied | no_data_q);
-  assign install_ready_trk = busy_q & (install_complete | {NumTrk{abort}}) & ~queued_q;
+  assign install_ready_trk = busy_q & ~queued_q & (install_complete | timeout_due_q | {NumTrk{abort}});
   assign install_pick = (install_ready_trk != '0) && read_free;
   assign install_pick_idx = encode_onehot(install_grant);
+
+  // An abort before the timeout install went out answers the operation itself.
+  assign pick_timeout = !abort && ((install_grant & timeout_due_q) != '0);
+  assign pick_orphan = (install_grant & orphaned_q & ~timeout_due_q) != '0;
 
   iny_rr_arb #(
       .Width(NumTrk)
@@ -344,13 +430,12 @@ module iny_mshr_bank
   // The register file output is captured when the install waits in S0, so a read is never repeated.
   logic        read_valid;
   logic        read_held;
-  logic        read_abort;
-  rd_trk_t     read_idx;
+  logic        read_orphan;
   trk_fields_t read_hold;
   trk_fields_t read_fields;
   logic        read_poison;
+  logic        read_go_err;
   logic        read_has_err;
-  logic        install_taken;
 
   assign read_free     = !read_valid || install_taken;
   assign fields_rd_en  = install_pick;
@@ -375,17 +460,23 @@ module iny_mshr_bank
   always_ff @(posedge clk) begin
     if (install_pick) read_idx <= install_pick_idx;
     if (install_pick) read_abort <= abort;
+    if (install_pick) read_timeout <= pick_timeout;
+    if (install_pick) read_orphan <= pick_orphan;
     if (read_valid && !install_taken && !read_held) read_hold <= rf_rd_fields;
   end
 
   // INSTALL OUTPUT
-  // Poison is only meaningful when data was expected. An abort carries GO-Err and logs nothing,
-  // because the GO state and poison flag of the tracker may never have been written.
+  // Poison is only meaningful when data was expected. An abort or a timeout carries GO-Err and
+  // logs no GO or poison error, because the GO state and poison flag of the tracker may never
+  // have been written.
   go_state_e read_go_state;
+  logic      read_no_state;
 
-  assign read_go_state = read_abort ? GO_ERR : go_state_q[read_idx];
-  assign read_poison = poison_q[read_idx] && !no_data_q[read_idx] && !read_abort;
-  assign read_has_err = ((go_state_q[read_idx] == GO_ERR) || read_poison) && !read_abort;
+  assign read_no_state = read_abort || read_timeout;
+  assign read_go_state = read_no_state ? GO_ERR : go_state_q[read_idx];
+  assign read_poison = poison_q[read_idx] && !no_data_q[read_idx] && !read_no_state;
+  assign read_go_err = (go_state_q[read_idx] == GO_ERR) && !read_no_state;
+  assign read_has_err = read_go_err || read_poison || read_timeout;
 
   assign install = '{
           rd_trk: read_idx,
@@ -393,7 +484,8 @@ module iny_mshr_bank
           way: read_fields.way,
           go_state: read_go_state,
           poison: read_poison,
-          orphan: 1'b0,
+          orphan: read_orphan,
+          timeout: read_timeout,
           aborted: read_abort,
           no_allocate: read_fields.no_allocate,
           kind: read_fields.kind,
@@ -409,23 +501,30 @@ module iny_mshr_bank
   assign install_taken = install_valid && install_ready;
 
   // ERROR SLOT
+  // A timeout install carries neither a GO nor poison, so TIMEOUT is pending alone.
   logic       err_go_pending;
   logic       err_poison_pending;
+  logic       err_timeout_pending;
+  err_class_e err_class;
   cqid_t      err_cqid;
   line_addr_t err_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_go_pending     <= 1'b0;
-      err_poison_pending <= 1'b0;
+      err_go_pending      <= 1'b0;
+      err_poison_pending  <= 1'b0;
+      err_timeout_pending <= 1'b0;
     end else if (install_taken && read_has_err) begin
-      err_go_pending     <= (go_state_q[read_idx] == GO_ERR);
-      err_poison_pending <= install.poison;
+      err_go_pending      <= read_go_err;
+      err_poison_pending  <= read_poison;
+      err_timeout_pending <= read_timeout;
     end else if (err_taken) begin
       if (err_go_pending) begin
         err_go_pending <= 1'b0;
-      end else begin
+      end else if (err_poison_pending) begin
         err_poison_pending <= 1'b0;
+      end else begin
+        err_timeout_pending <= 1'b0;
       end
     end
   end
@@ -437,8 +536,18 @@ module iny_mshr_bank
     end
   end
 
-  assign err_valid = err_go_pending || err_poison_pending;
-  assign err = '{err_class: err_go_pending ? ERR_GO_ERR : ERR_POISON_RECEIVED, tag: err_cqid, line: err_line};
+  always_comb begin
+    if (err_go_pending) begin
+      err_class = ERR_GO_ERR;
+    end else if (err_poison_pending) begin
+      err_class = ERR_POISON_RECEIVED;
+    end else begin
+      err_class = ERR_TIMEOUT;
+    end
+  end
+
+  assign err_valid = err_go_pending || err_poison_pending || err_timeout_pending;
+  assign err = '{err_class: err_class, tag: err_cqid, line: err_line};
 
   // FILL BUFFER
   // Two one-port copies with a location bit per entry give one read and one write per cycle. The

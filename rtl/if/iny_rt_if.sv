@@ -11,6 +11,7 @@ interface iny_rt_if;
   // live flags, indexed by CQID[7:0]
   logic [NumRdTrk-1:0] busy;
   logic [NumRdTrk-1:0] go_received;
+  logic [NumRdTrk-1:0] orphaned;  // timed out, busy until its late GO
 
   // S3 allocation of the tracker the read-tracker unit has ready
   logic [NumBanks-1:0] free_valid;
@@ -31,6 +32,7 @@ interface iny_rt_if;
       input match_idx,
       input busy,
       input go_received,
+      input orphaned,
       input free_valid,
       output alloc_valid,
       output alloc,
@@ -47,6 +49,7 @@ interface iny_rt_if;
       output match_idx,
       output busy,
       output go_received,
+      output orphaned,
       output free_valid,
       input alloc_valid,
       input alloc,
