@@ -25,8 +25,55 @@ module iny_maint_chk
     input logic     [ NumBanks-1:0] clf_gnt,
     input clf_trk_t                 clf_gnt_idx,
     input logic     [ NumBanks-1:0] clf_alloc_valid,
-    input logic                     clf_cmpl_valid
+    input logic                     clf_cmpl_valid,
+    input logic                     clf_timeout_take,
+
+    // orphans, ORPHAN_COUNT and ECC injection
+    input logic [ NumRdTrk-1:0] rd_orphaned,
+    input logic [ NumWrTrk-1:0] wr_orphaned,
+    input logic [NumClfTrk-1:0] clf_orphaned,
+    input logic                 cache_flushed_orphaned,
+    input logic                 cache_flushed_busy,
+    input logic                 cache_flushed_start,
+    input logic [          8:0] orphan_count,
+    input logic [ NumBanks-1:0] ecc_injected,
+    input logic                 ecc_arm,
+    // error events
+    input logic       [NumErrSrc-1:0] err_valid,
+    input err_event_t                 err      [NumErrSrc]
 );
+
+  localparam int unsigned OrphanDelay = 2;
+
+  logic       other_orphans;
+  logic [8:0] orphan_total;
+  logic [1:0] since_reset;
+
+  assign other_orphans = (rd_orphaned != '0) || (wr_orphaned != '0) || (clf_orphaned != '0);
+  assign orphan_total = 9'($countones(
+      rd_orphaned
+  )) + 9'($countones(
+      wr_orphaned
+  )) + 9'($countones(
+      clf_orphaned
+  )) + 9'(cache_flushed_orphaned);
+
+  logic [8:0] orphan_total_q[OrphanDelay];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset != 2'(OrphanDelay)) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    orphan_total_q[0] <= orphan_total;
+    for (int stage = 1; stage < OrphanDelay; stage++) begin
+      orphan_total_q[stage] <= orphan_total_q[stage-1];
+    end
+  end
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready == (apb_psel && apb_penable));
@@ -71,8 +118,50 @@ module iny_maint_chk
   a_clf_retire_frees :
   assert property (@(posedge clk) disable iff (!rst_n) (clf_retiring != '0) |=> (clf_busy & $past(clf_retiring)) == '0);
 
+  // A tracker completes at its retirement unless its timeout already answered.
   a_clf_cmpl_at_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) clf_cmpl_valid == (clf_retiring != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clf_cmpl_valid == (((clf_retiring & ~clf_orphaned) != '0) || clf_timeout_take));
+
+  a_clf_timeout_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) clf_timeout_take |-> (clf_retiring == '0));
+
+  // ORPHANS
+  a_clf_orphan_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (clf_orphaned & ~clf_busy) == '0);
+
+  a_cf_orphan_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_flushed_orphaned |-> cache_flushed_busy);
+
+  a_cf_start_no_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_flushed_start |-> !other_orphans && !cache_flushed_orphaned && !cache_flushed_busy);
+
+  a_cf_req_no_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_flushed_req && !cache_flushed_orphaned |-> !other_orphans);
+
+  // The flush gives up in the cycle after it sees an orphan, so AXI traffic is released.
+  a_flush_releases :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_busy && (other_orphans || cache_flushed_orphaned) |=>
+                   ##1 !flush_busy);
+
+  a_orphan_count :
+  assert property (@(posedge clk) disable iff (!rst_n || since_reset != 2'(OrphanDelay))
+      orphan_count == orphan_total_q[OrphanDelay-1]);
+
+  // ECC INJECTION
+  a_arm_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_injected != '0) |=> !ecc_arm);
+
+  a_inject_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_injected != '0) |-> ecc_arm);
+
+  // ERROR LOG
+  for (genvar source = 0; source < NumErrSrc; source++) begin : g_err
+    a_err_no_id :
+    assert property (@(posedge clk) disable iff (!rst_n) err_valid[source] &&
+        (err[source].err_class inside {ERR_ECC_UNCORRECTABLE, ERR_DIRTY_LOST, ERR_FLUSH}) |-> err[source].tag == '0);
+  end
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(irq_status & irq_enable)));
@@ -101,5 +190,17 @@ bind iny_maint iny_maint_chk u_maint_chk (
     .clf_gnt(maint.clf_free_valid),
     .clf_gnt_idx(maint.clf_free_idx),
     .clf_alloc_valid(maint.clf_alloc_valid),
-    .clf_cmpl_valid(cmpl.valid[CmplSrcMaint])
+    .clf_cmpl_valid(cmpl.valid[CmplSrcMaint]),
+    .clf_timeout_take(u_clflush.timeout_take),
+    .rd_orphaned(rd_orphaned),
+    .wr_orphaned(wr_orphaned),
+    .clf_orphaned(clf_orphaned),
+    .cache_flushed_orphaned(cache_flushed_orphaned),
+    .cache_flushed_busy(cache_flushed_busy),
+    .cache_flushed_start(cache_flushed_start),
+    .orphan_count(orphan_count),
+    .ecc_injected(events.ecc_injected),
+    .ecc_arm(ecc_arm),
+    .err_valid(events.err_valid),
+    .err(events.err)
 );

@@ -31,7 +31,18 @@ module iny_wb_chk
     input d2h_data_t                wr_data,
     input logic                     wr_data_ready,
     input logic      [         1:0] cmpl_valid,
-    input logic      [         1:0] err_drop
+    input logic      [         1:0] cmpl_error,
+    input logic      [         1:0] err_drop,
+
+    // timeouts and orphans
+    input logic    [NumWrTrk-1:0] orphaned,
+    input logic    [NumWrTrk-1:0] complete,
+    input logic    [NumWrTrk-1:0] weak_write,
+    input port_t                  cmpl_port    [NumWrTrk],
+    input logic    [         1:0] lane_timeout,
+    input logic    [         1:0] retire_valid,
+    input wr_trk_t                retire_idx   [       2],
+    input logic    [NumPorts-1:0] weak_orphaned
 );
 
   // SHADOW STATE
@@ -68,6 +79,30 @@ module iny_wb_chk
 
   always_ff @(posedge clk) begin
     expect_bogus <= (commit & taken_shadow) != '0;
+  end
+
+  // COMPLETION SHADOW
+  // Records which trackers have answered their AXI write, from the completion lanes alone.
+  logic    [NumWrTrk-1:0] answered;
+  wr_trk_t                cmpl_idx          [2];
+  logic    [         1:0] cmpl_was_complete;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answered <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (cmpl_valid[lane]) answered[cmpl_idx[lane]] <= 1'b1;
+      end
+      if (alloc_valid != '0) answered[alloc_idx] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmpl_idx <= retire_idx;
+    for (int lane = 0; lane < 2; lane++) begin
+      cmpl_was_complete[lane] <= complete[retire_idx[lane]];
+    end
   end
 
   // ALLOCATION
@@ -128,7 +163,75 @@ module iny_wb_chk
   ));
 
   a_cmpl_follows_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) (cmpl_valid != '0) |-> ($past(retiring) != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (cmpl_valid != '0) |-> (($past(
+      retiring
+  ) != '0) || ($past(
+      lane_timeout
+  ) != '0)));
+
+  // TIMEOUTS AND ORPHANS
+  a_orphan_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~busy) == '0);
+
+  a_orphan_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_timeout[0] |-> !orphaned[retire_idx[0]]) and
+                   (lane_timeout[1] |-> !orphaned[retire_idx[1]]));
+
+  // Orphaned flags rise only in the cycle after a timeout takes a lane.
+  logic [NumWrTrk-1:0] orphaned_q;
+  logic                timeout_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      orphaned_q <= '0;
+      timeout_q  <= 1'b0;
+    end else begin
+      orphaned_q <= orphaned;
+      timeout_q  <= (lane_timeout != '0);
+    end
+  end
+
+  a_orphan_on_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) ((orphaned & ~orphaned_q) != '0) |-> timeout_q);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    a_timeout_answers_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_timeout[lane] && complete[retire_idx[lane]]) |=> cmpl_valid[lane] && cmpl_error[lane]);
+
+    // Each write tracker that carries an AXI write answers it exactly once, by timeout or retirement.
+    a_cmpl_once :
+    assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid[lane] |-> !answered[cmpl_idx[lane]]);
+
+    a_cmpl_by_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (retire_valid[lane] && complete[retire_idx[lane]]) |=> answered[cmpl_idx[lane]] || cmpl_valid[lane]);
+
+    a_cmpl_only_complete :
+    assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid[lane] |-> cmpl_was_complete[lane]);
+  end
+
+  // The flag of each port is registered once from the orphaned weak writes of that port.
+  logic [NumPorts-1:0] weak_orphaned_expect;
+  logic                weak_orphaned_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weak_orphaned_expect <= '0;
+      weak_orphaned_known  <= 1'b0;
+    end else begin
+      weak_orphaned_known <= 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        weak_orphaned_expect[p] <= 1'b0;
+        for (int i = 0; i < NumWrTrk; i++) begin
+          if (orphaned[i] && weak_write[i] && (cmpl_port[i] == port_t'(p))) weak_orphaned_expect[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_weak_orphaned :
+  assert property (@(posedge clk) disable iff (!rst_n || !weak_orphaned_known) weak_orphaned == weak_orphaned_expect);
 
   a_err_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) err_drop == '0);
@@ -183,5 +286,14 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .wr_data        (d2h.wr_data),
     .wr_data_ready  (d2h.wr_data_ready),
     .cmpl_valid     (cmpl_valid_q),
-    .err_drop       ({rsp_apply[1] && answer1.log && !err_room_rsp, rsp_apply[0] && answer0.log && !err_room_rsp})
+    .cmpl_error     ({cmpl_q[1].error, cmpl_q[0].error}),
+    .err_drop       ({rsp_apply[1] && answer1.log && !err_room_rsp, rsp_apply[0] && answer0.log && !err_room_rsp}),
+    .orphaned       (orphaned),
+    .complete       (complete),
+    .weak_write     (weak_write),
+    .cmpl_port      (cmpl_port),
+    .lane_timeout   (lane_timeout),
+    .retire_valid   (retire_valid),
+    .retire_idx     (retire_idx),
+    .weak_orphaned  (weak_orphaned)
 );

@@ -6,6 +6,7 @@ module iny_clflush
     input logic rst_n,
     input logic link_active,
     input logic flush_hold,
+    input logic tick,
 
     // S1 lookup, match registered for S2
     input  logic       [NumBanks-1:0] lookup_valid,
@@ -25,13 +26,16 @@ module iny_clflush
     // tracker flags
     output logic [NumClfTrk-1:0] busy,
     output logic [NumClfTrk-1:0] retiring,
-    output logic [NumClfTrk-1:0] expect_go, // busy and no GO-I seen
+    output logic [NumClfTrk-1:0] expect_go,  // busy and no GO-I seen
+    output logic [NumClfTrk-1:0] orphaned,
 
     // CacheFlushed
     input  logic cache_flushed_start,
     output logic cache_flushed_busy,
     output logic cache_flushed_expect_go,
     output logic cache_flushed_done,
+    output logic cache_flushed_orphaned,
+    output logic cache_flushed_timeout,
 
     // GO-I from the H2D Rsp lanes
     input logic     [1:0] rsp_valid,
@@ -45,8 +49,14 @@ module iny_clflush
 
     // completion lane
     output logic        cmpl_valid,
-    output completion_t cmpl
+    output completion_t cmpl,
+
+    // TIMEOUT log, CLFlush tracker then CacheFlushed
+    output logic       [1:0] err_valid,
+    output err_event_t       err      [2]
 );
+
+  localparam int unsigned AgeW = 3;
 
   logic abort;
   logic [NumClfTrk-1:0] sent;  // request loaded into the output stage
@@ -113,6 +123,8 @@ module iny_clflush
   clf_trk_t         load_idx;
   logic             retire_any;
   clf_trk_t         retire_idx;
+  logic             timeout_take;
+  clf_trk_t         timeout_idx;
 
   always_comb begin
     alloc_any = 1'b0;
@@ -134,6 +146,7 @@ module iny_clflush
       busy <= '0;
       sent <= '0;
       go_seen <= '0;
+      orphaned <= '0;
     end else begin
       if (alloc_any) begin
         busy[gnt_idx_q] <= 1'b1;
@@ -144,7 +157,52 @@ module iny_clflush
       for (int lane = 0; lane < 2; lane++) begin
         if (rsp_valid[lane] && !rsp_cache_flushed[lane]) go_seen[rsp_idx[lane]] <= 1'b1;
       end
-      if (retire_any) busy[retire_idx] <= 1'b0;
+      if (timeout_take) orphaned[timeout_idx] <= 1'b1;
+      if (retire_any) begin
+        busy[retire_idx] <= 1'b0;
+        orphaned[retire_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // TRACKER TIMEOUTS
+  // Ages stop at 7, and a tracker still without its GO-I at the next tick times out.
+  logic [AgeW-1:0] age[NumClfTrk];
+  logic [NumClfTrk-1:0] timeout_waiting;
+  logic [NumClfTrk-1:0] timed_out;
+  logic [NumClfTrk-1:0] timeout_ready;
+
+  assign timeout_waiting = busy & ~go_seen & ~orphaned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timed_out <= '0;
+      for (int i = 0; i < NumClfTrk; i++) begin
+        age[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumClfTrk; i++) begin
+        if ((alloc_any && (gnt_idx_q == clf_trk_t'(i))) || abort) begin
+          age[i] <= '0;
+          timed_out[i] <= 1'b0;
+        end else begin
+          if (tick && busy[i] && (age[i] != '1)) age[i] <= age[i] + 1'b1;
+          if (tick && timeout_waiting[i] && (age[i] == '1)) timed_out[i] <= 1'b1;
+          if ((timeout_take && (timeout_idx == clf_trk_t'(i))) || (retire_any && (retire_idx == clf_trk_t'(i)))) begin
+            timed_out[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign timeout_ready = timed_out & timeout_waiting;
+  assign timeout_take  = !abort && !retire_any && (timeout_ready != '0);
+
+  always_comb begin
+    timeout_idx = '0;
+    for (int i = NumClfTrk - 1; i >= 0; i--) begin
+      if (timeout_ready[i]) timeout_idx = clf_trk_t'(i);
     end
   end
 
@@ -187,27 +245,45 @@ module iny_clflush
     end
   end
 
+  // The CacheFlushed request ages like a tracker. Once it times out it stays busy as an orphan until
+  // its late GO-I, and the flush has already ended with an error.
+  logic [AgeW-1:0] cf_age;
+
+  assign cache_flushed_timeout = tick && cache_flushed_busy && !cf_go && !cache_flushed_orphaned &&
+      (cf_age == '1) && !abort;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cache_flushed_busy <= 1'b0;
+      cache_flushed_orphaned <= 1'b0;
       cf_sent <= 1'b0;
       cf_go <= 1'b0;
+      cf_age <= '0;
     end else if (abort) begin
       cache_flushed_busy <= 1'b0;
+      cache_flushed_orphaned <= 1'b0;
       cf_sent <= 1'b0;
       cf_go <= 1'b0;
+      cf_age <= '0;
     end else if (cache_flushed_start) begin
       cache_flushed_busy <= 1'b1;
+      cache_flushed_orphaned <= 1'b0;
       cf_sent <= 1'b0;
       cf_go <= 1'b0;
+      cf_age <= '0;
     end else begin
       if (load && load_cf) cf_sent <= 1'b1;
       if (cf_rsp != '0) cf_go <= 1'b1;
-      if (cf_go) cache_flushed_busy <= 1'b0;
+      if (tick && cache_flushed_busy && (cf_age != '1)) cf_age <= cf_age + 1'b1;
+      if (cache_flushed_timeout) cache_flushed_orphaned <= 1'b1;
+      if (cf_go) begin
+        cache_flushed_busy <= 1'b0;
+        cache_flushed_orphaned <= 1'b0;
+      end
     end
   end
 
-  assign cache_flushed_done = cache_flushed_busy && cf_go;
+  assign cache_flushed_done = cache_flushed_busy && cf_go && !cache_flushed_orphaned;
   assign cache_flushed_expect_go = cache_flushed_busy && !cf_go;
   assign expect_go = busy & ~go_seen;
 
@@ -256,9 +332,10 @@ module iny_clflush
   assign req = out_req;
 
   // RETIREMENT AND COMPLETION
-  // One tracker retires per cycle on the single completion lane. Recovery aborts every tracker
-  // with an error completion.
+  // One tracker retires or times out per cycle on the single completion lane, and retirement goes
+  // first. Recovery aborts every tracker with an error completion. An orphan retires without one.
   logic [NumClfTrk-1:0] retire_ready;
+  clf_trk_t cmpl_idx;
 
   assign retire_ready = busy & (abort ? '1 : go_seen);
   assign retire_any   = (retire_ready != '0);
@@ -275,7 +352,18 @@ module iny_clflush
     if (retire_any) retiring[retire_idx] = 1'b1;
   end
 
-  assign cmpl_valid = retire_any;
-  assign cmpl = '{port: port[retire_idx], burst: burst[retire_idx], error: abort, weak_write: 1'b0};
+  assign cmpl_idx = retire_any ? retire_idx : timeout_idx;
+  assign cmpl_valid = (retire_any && !orphaned[retire_idx]) || timeout_take;
+  assign cmpl = '{port: port[cmpl_idx], burst: burst[cmpl_idx], error: abort || timeout_take, weak_write: 1'b0};
+
+  // TIMEOUT EVENTS
+  assign err_valid[0] = timeout_take;
+  assign err[0] = '{
+          err_class: ERR_TIMEOUT,
+          tag: cqid_t'(CqidClfBase) + cqid_t'(timeout_idx),
+          line: line[timeout_idx]
+      };
+  assign err_valid[1] = cache_flushed_timeout;
+  assign err[1] = '{err_class: ERR_TIMEOUT, tag: cqid_t'(CqidCacheFlushed), line: '0};
 
 endmodule

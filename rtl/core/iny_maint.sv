@@ -2,27 +2,29 @@
 module iny_maint
   import iny_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-           iny_csr_if.maint              csr,
-           iny_maint_if.maint            maint,
-           iny_h2d_maint_if.maint        h2d_maint,
-           iny_d2h_if.maint              d2h,
-           iny_cmpl_if.source            cmpl,
-           iny_event_if.maint            events,
-    input  logic                         link_up,
-    input  logic                         apb_psel,
-    input  logic                         apb_penable,
-    input  logic                         apb_pwrite,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           iny_csr_if.maint                      csr,
+           iny_maint_if.maint                    maint,
+           iny_h2d_maint_if.maint                h2d_maint,
+           iny_d2h_if.maint                      d2h,
+           iny_cmpl_if.source                    cmpl,
+           iny_event_if.maint                    events,
+    input  logic                  [NumRdTrk-1:0] rd_orphaned,
+    input  logic                  [NumWrTrk-1:0] wr_orphaned,
+    input  logic                                 link_up,
+    input  logic                                 apb_psel,
+    input  logic                                 apb_penable,
+    input  logic                                 apb_pwrite,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                  [11:0] apb_paddr,    // registers are word aligned, bits [1:0] are ignored
+    input  logic                  [        11:0] apb_paddr,    // registers are word aligned, bits [1:0] are ignored
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  [31:0] apb_pwdata,
-    input  logic                  [ 3:0] apb_pstrb,
-    output logic                  [31:0] apb_prdata,
-    output logic                         apb_pready,
-    output logic                         apb_pslverr,
-    output logic                         irq
+    input  logic                  [        31:0] apb_pwdata,
+    input  logic                  [         3:0] apb_pstrb,
+    output logic                  [        31:0] apb_prdata,
+    output logic                                 apb_pready,
+    output logic                                 apb_pslverr,
+    output logic                                 irq
 );
 
   // REGISTER OFFSETS
@@ -35,16 +37,29 @@ module iny_maint
   localparam logic [11:0] RegFlushStatus = 12'h024;
   localparam logic [11:0] RegPerfCtrl = 12'h028;
   localparam logic [11:0] RegStatus = 12'h030;
+  localparam logic [11:0] RegOrphanCount = 12'h034;
   localparam logic [11:0] RegErrFirstClass = 12'h040;
   localparam logic [11:0] RegErrFirstAddrLo = 12'h044;
   localparam logic [11:0] RegErrFirstAddrHi = 12'h048;
   localparam logic [11:0] RegIrqStatus = 12'h050;
   localparam logic [11:0] RegIrqEnable = 12'h054;
+  localparam logic [11:0] RegEccInjectCtrl = 12'h060;
+  localparam logic [11:0] RegEccInjectBits = 12'h064;
+  localparam logic [11:0] RegEccInjectLoc = 12'h068;
   localparam logic [11:0] RegErrCount0 = 12'h080;
   localparam logic [11:0] RegPerfLookups = 12'h0C0;
 
   localparam int unsigned NumPerf = 6;
   localparam int unsigned SweepW = SetW + 1;
+  localparam int unsigned TickW = 24;
+  localparam int unsigned NumOrphanBits = NumRdTrk + NumWrTrk + NumClfTrk + 1;
+  localparam int unsigned OrphanChunk = 32;
+  localparam int unsigned NumOrphanChunks = (NumOrphanBits + OrphanChunk - 1) / OrphanChunk;
+  localparam int unsigned OrphanPartW = $clog2(OrphanChunk + 1);
+  localparam int unsigned OrphanCountW = 9;
+  localparam int unsigned NumLocalErr = 3 + NumBanks;  // flush error, two timeouts, sweep losses
+  localparam int unsigned NumLogSrc = NumErrSrc + NumLocalErr;
+  localparam int unsigned ClassEventW = $clog2(NumLogSrc + 1);
 
   typedef enum logic [1:0] {
     RECOVER_SWEEP,
@@ -83,6 +98,21 @@ module iny_maint
   logic [6:0] weak_write_cap;
   logic [NumPorts-1:0][15:0] ordered_id;
   logic [NumErrClasses-1:0] irq_enable;
+  logic ecc_arm;
+  logic ecc_two_bits;
+  logic ecc_match_location;
+  logic [StoredBitW-1:0] ecc_bit_a;
+  logic [StoredBitW-1:0] ecc_bit_b;
+  set_t ecc_set;
+  way_t ecc_way;
+  bank_t ecc_bank;
+  logic [31:0] ecc_ctrl_value;
+  logic [31:0] ecc_bits_value;
+  logic [31:0] ecc_loc_value;
+
+  assign ecc_ctrl_value = {29'd0, ecc_match_location, ecc_two_bits, ecc_arm};
+  assign ecc_bits_value = {6'd0, 10'(ecc_bit_b), 6'd0, 10'(ecc_bit_a)};
+  assign ecc_loc_value  = {6'd0, 2'(ecc_bank), 4'd0, 4'(ecc_way), 8'd0, 8'(ecc_set)};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,6 +124,13 @@ module iny_maint
       weak_write_cap <= 7'd32;
       ordered_id <= '0;
       irq_enable <= '0;
+      ecc_two_bits <= 1'b0;
+      ecc_match_location <= 1'b0;
+      ecc_bit_a <= '0;
+      ecc_bit_b <= '0;
+      ecc_set <= '0;
+      ecc_way <= '0;
+      ecc_bank <= '0;
     end else if (write_access) begin
       unique case (word_addr)
         RegCtrl:
@@ -105,8 +142,35 @@ module iny_maint
           ordered_id[word_addr[3:2]] <= 16'(merge_write({16'd0, ordered_id[word_addr[3:2]]}));
         end
         RegIrqEnable: irq_enable <= NumErrClasses'(merge_write(32'(irq_enable)));
+        RegEccInjectCtrl: {ecc_match_location, ecc_two_bits} <= 2'(merge_write(ecc_ctrl_value) >> 1);
+        RegEccInjectBits: begin
+          ecc_bit_a <= StoredBitW'(merge_write(ecc_bits_value));
+          ecc_bit_b <= StoredBitW'(merge_write(ecc_bits_value) >> 16);
+        end
+        RegEccInjectLoc: begin
+          ecc_set  <= SetW'(merge_write(ecc_loc_value));
+          ecc_way  <= WayW'(merge_write(ecc_loc_value) >> 16);
+          ecc_bank <= BankW'(merge_write(ecc_loc_value) >> 24);
+        end
         default: ;
       endcase
+    end
+  end
+
+  // ECC INJECTION ARM
+  // The bank that applies the injection clears ARM, and that clear wins over a write in the same
+  // cycle because the write found the bit already set.
+  logic ecc_arm_write;
+
+  assign ecc_arm_write = write_access && (word_addr == RegEccInjectCtrl) && apb_pstrb[0] && apb_pwdata[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_arm <= 1'b0;
+    end else if (events.ecc_injected != '0) begin
+      ecc_arm <= 1'b0;
+    end else if (ecc_arm_write) begin
+      ecc_arm <= 1'b1;
     end
   end
 
@@ -128,6 +192,16 @@ module iny_maint
     for (int port = 0; port < NumPorts; port++) begin
       csr.ctrl.ordered_mask[port] = ordered_id[port];
     end
+    csr.ctrl.ecc_inject = '{
+        arm: ecc_arm,
+        two_bits: ecc_two_bits,
+        match_location: ecc_match_location,
+        bit_a: ecc_bit_a,
+        bit_b: ecc_bit_b,
+        bank: ecc_bank,
+        set: ecc_set,
+        way: ecc_way
+    };
   end
 
   // RECOVERY AND LINK
@@ -213,6 +287,72 @@ module iny_maint
   assign csr.ports_open  = (recover_state != RECOVER_SWEEP);
   assign csr.link_active = (recover_state == RECOVER_ACTIVE);
 
+  // TIMEOUT TICK
+  logic [TickW-1:0] tick_count;
+  logic tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count <= '0;
+      tick <= 1'b0;
+    end else if (timeout_tick == '0) begin
+      tick_count <= '0;
+      tick <= 1'b0;
+    end else if (tick_count == '0) begin
+      tick_count <= timeout_tick - 1'b1;
+      tick <= 1'b1;
+    end else begin
+      tick_count <= tick_count - 1'b1;
+      tick <= 1'b0;
+    end
+  end
+
+  // ORPHANED TRACKERS
+  // Any orphan ends a running flush. The count is a two-stage popcount, so ORPHAN_COUNT trails the
+  // flags by two cycles.
+  logic [NumClfTrk-1:0] clf_orphaned;
+  logic cache_flushed_orphaned;
+  logic orphan_present;
+  logic [NumOrphanChunks*OrphanChunk-1:0] orphan_bits;
+  logic [OrphanPartW-1:0] orphan_part[NumOrphanChunks];
+  logic [OrphanCountW-1:0] orphan_sum;
+  logic [OrphanCountW-1:0] orphan_count;
+
+  assign orphan_bits = (NumOrphanChunks * OrphanChunk)'({
+    cache_flushed_orphaned, clf_orphaned, wr_orphaned, rd_orphaned
+  });
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      orphan_present <= 1'b0;
+    end else begin
+      orphan_present <= (orphan_bits != '0);
+    end
+  end
+
+  always_comb begin
+    orphan_sum = '0;
+    for (int chunk = 0; chunk < NumOrphanChunks; chunk++) begin
+      orphan_sum = orphan_sum + OrphanCountW'(orphan_part[chunk]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      orphan_count <= '0;
+      for (int chunk = 0; chunk < NumOrphanChunks; chunk++) begin
+        orphan_part[chunk] <= '0;
+      end
+    end else begin
+      orphan_count <= orphan_sum;
+      for (int chunk = 0; chunk < NumOrphanChunks; chunk++) begin
+        orphan_part[chunk] <= OrphanPartW'($countones(orphan_bits[chunk*OrphanChunk+:OrphanChunk]));
+      end
+    end
+  end
+
+  assign maint.clf_orphaned = clf_orphaned;
+
   // WHOLE-CACHE FLUSH
   logic flush_start;
   logic flush_busy;
@@ -224,32 +364,38 @@ module iny_maint
   logic cache_flushed_busy;
   logic cache_flushed_done;
   logic cache_flushed_expect_go;
+  logic cache_flushed_timeout;
+  logic [1:0] clf_err_valid;
+  err_event_t clf_err[2];
 
   assign flush_start = write_access && word_addr == RegFlushCtrl && apb_pstrb[0] && apb_pwdata[0];
 
   iny_maint_flush u_flush (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .link_active        (csr.link_active),
-      .start              (flush_start),
-      .op_valid           (flush_op_valid),
-      .op_set             (flush_op_set),
-      .op_ready           (maint.op_ready),
-      .result             (maint.flush_result),
-      .again              (maint.flush_again),
-      .trackers_idle      (maint.trackers_idle),
-      .clf_idle           (maint.clf_busy == '0),
-      .cache_flushed_start(cache_flushed_start),
-      .cache_flushed_done (cache_flushed_done),
-      .hold               (flush_hold),
-      .busy               (flush_busy),
-      .done               (flush_done),
-      .error              (flush_error),
-      .error_event        (flush_error_event)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .link_active          (csr.link_active),
+      .start                (flush_start),
+      .op_valid             (flush_op_valid),
+      .op_set               (flush_op_set),
+      .op_ready             (maint.op_ready),
+      .result               (maint.flush_result),
+      .again                (maint.flush_again),
+      .trackers_idle        (maint.trackers_idle),
+      .clf_idle             (maint.clf_busy == '0),
+      .orphan_present       (orphan_present),
+      .cache_flushed_start  (cache_flushed_start),
+      .cache_flushed_done   (cache_flushed_done),
+      .cache_flushed_timeout(cache_flushed_timeout),
+      .hold                 (flush_hold),
+      .busy                 (flush_busy),
+      .done                 (flush_done),
+      .error                (flush_error),
+      .error_event          (flush_error_event)
   );
 
   assign csr.flush_hold = flush_hold;
-  assign maint.cache_flushed_pending = cache_flushed_busy;
+  // An orphaned CacheFlushed no longer holds installs because its flush has ended.
+  assign maint.cache_flushed_pending = cache_flushed_busy && !cache_flushed_orphaned;
 
   // CLFLUSH TRACKERS
   iny_clflush u_clflush (
@@ -257,6 +403,7 @@ module iny_maint
       .rst_n                  (rst_n),
       .link_active            (csr.link_active),
       .flush_hold             (flush_hold),
+      .tick                   (tick),
       .lookup_valid           (maint.lookup_valid),
       .lookup_line            (maint.lookup_line),
       .match_valid            (maint.match_valid),
@@ -271,10 +418,13 @@ module iny_maint
       .busy                   (maint.clf_busy),
       .retiring               (maint.clf_retiring),
       .expect_go              (h2d_maint.clf_busy),
+      .orphaned               (clf_orphaned),
       .cache_flushed_start    (cache_flushed_start),
       .cache_flushed_busy     (cache_flushed_busy),
       .cache_flushed_expect_go(cache_flushed_expect_go),
       .cache_flushed_done     (cache_flushed_done),
+      .cache_flushed_orphaned (cache_flushed_orphaned),
+      .cache_flushed_timeout  (cache_flushed_timeout),
       .rsp_valid              (h2d_maint.rsp_valid),
       .rsp_cache_flushed      (h2d_maint.rsp_cache_flushed),
       .rsp_idx                (h2d_maint.rsp_idx),
@@ -282,7 +432,9 @@ module iny_maint
       .req_ready              (d2h.req_ready[ReqSrcMaint]),
       .req                    (d2h.req[ReqSrcMaint]),
       .cmpl_valid             (cmpl.valid[CmplSrcMaint]),
-      .cmpl                   (cmpl.cmpl[CmplSrcMaint])
+      .cmpl                   (cmpl.cmpl[CmplSrcMaint]),
+      .err_valid              (clf_err_valid),
+      .err                    (clf_err)
   );
 
   assign h2d_maint.cache_flushed_busy = cache_flushed_expect_go;
@@ -294,10 +446,17 @@ module iny_maint
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ERROR LOG
+  // Events raised here join the unit sources. The first error takes the lowest class seen in the
+  // cycle, then the first source of that class.
+  logic [NumLogSrc-1:0] log_valid;
+  err_event_t log_event[NumLogSrc];
   logic [NumErrClasses-1:0] class_hit;
-  logic [NumErrClasses-1:0][2:0] class_events;
+  logic [NumErrClasses-1:0][ClassEventW-1:0] class_events;
+  logic [NumErrClasses-1:0] first_class_hit;
+  err_class_e first_class;
   logic first_pick_valid;
   logic first_pick_is_uqid;
+  logic first_pick_found;
   err_event_t first_pick;
   logic first_valid;
   logic first_is_uqid;
@@ -307,29 +466,52 @@ module iny_maint
   logic err_write;
 
   always_comb begin
+    for (int source = 0; source < NumErrSrc; source++) begin
+      log_valid[source] = events.err_valid[source];
+      log_event[source] = events.err[source];
+    end
+    log_valid[NumErrSrc] = flush_error_event;
+    log_event[NumErrSrc] = '{err_class: ERR_FLUSH, tag: '0, line: '0};
+    for (int lane = 0; lane < 2; lane++) begin
+      log_valid[NumErrSrc+1+lane] = clf_err_valid[lane];
+      log_event[NumErrSrc+1+lane] = clf_err[lane];
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      log_valid[NumErrSrc+3+bank] = maint.sweep_lost[bank];
+      log_event[NumErrSrc+3+bank] = '{err_class: ERR_DIRTY_LOST, tag: '0, line: maint.sweep_lost_line[bank]};
+    end
+  end
+
+  always_comb begin
     class_hit = '0;
     class_events = '0;
-    first_pick_valid = 1'b0;
+    class_events[ERR_ECC_CORRECTED] = ClassEventW'($countones(events.ecc_corrected));
+    if (events.ecc_corrected != '0) class_hit[ERR_ECC_CORRECTED] = 1'b1;
+    for (int source = 0; source < NumLogSrc; source++) begin
+      if (log_valid[source]) begin
+        class_hit[log_event[source].err_class] = 1'b1;
+        class_events[log_event[source].err_class] = class_events[log_event[source].err_class] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    first_class_hit = class_hit;
+    first_class_hit[ERR_ECC_CORRECTED] = 1'b0;
+    first_pick_valid = (first_class_hit != '0);
+    first_class = ERR_FLUSH;
+    for (int class_index = NumErrClasses - 1; class_index >= 0; class_index--) begin
+      if (first_class_hit[class_index]) first_class = err_class_e'(class_index);
+    end
+
+    first_pick_found = 1'b0;
     first_pick_is_uqid = 1'b0;
     first_pick = '0;
-    class_events[ERR_ECC_CORRECTED] = 3'($countones(events.ecc_corrected));
-    if (events.ecc_corrected != '0) class_hit[ERR_ECC_CORRECTED] = 1'b1;
-    if (flush_error_event) begin
-      class_hit[ERR_FLUSH] = 1'b1;
-      class_events[ERR_FLUSH] = 3'd1;
-      first_pick_valid = 1'b1;
-      first_pick = '{err_class: ERR_FLUSH, tag: '0, line: '0};
-    end
-    for (int source = 0; source < NumErrSrc; source++) begin
-      if (events.err_valid[source]) begin
-        class_hit[events.err[source].err_class] = 1'b1;
-        class_events[events.err[source].err_class] = class_events[events.err[source].err_class] + 1'b1;
-        if (events.err[source].err_class != ERR_ECC_CORRECTED &&
-            (!first_pick_valid || events.err[source].err_class < first_pick.err_class)) begin
-          first_pick_valid = 1'b1;
-          first_pick_is_uqid = (source == ErrSrcSnp);
-          first_pick = events.err[source];
-        end
+    for (int source = 0; source < NumLogSrc; source++) begin
+      if (log_valid[source] && (log_event[source].err_class == first_class) && !first_pick_found) begin
+        first_pick_found = 1'b1;
+        first_pick_is_uqid = (source == ErrSrcSnp);
+        first_pick = log_event[source];
       end
     end
   end
@@ -344,8 +526,12 @@ module iny_maint
       err_count <= '0;
       irq_status <= '0;
     end else begin
+      // A write that clears VALID clears the record too. An error in that cycle loads it, because
+      // the event wins.
       if (write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31]) begin
-        first_valid <= 1'b0;
+        first_valid   <= first_pick_valid;
+        first_is_uqid <= first_pick_valid && first_pick_is_uqid;
+        first_error   <= first_pick_valid ? first_pick : '0;
       end else if (!first_valid && first_pick_valid) begin
         first_valid   <= 1'b1;
         first_is_uqid <= first_pick_is_uqid;
@@ -415,6 +601,7 @@ module iny_maint
       end
       RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, flush_busy};
       RegStatus: apb_prdata = {29'd0, link_up_pin, csr.link_active, !csr.ports_open};
+      RegOrphanCount: apb_prdata = 32'(orphan_count);
       RegErrFirstClass: begin
         apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, first_is_uqid, 4'd0, 4'(first_error.err_class)};
       end
@@ -422,6 +609,9 @@ module iny_maint
       RegErrFirstAddrHi: apb_prdata = {12'd0, first_error.line[LineAddrW-1:26]};
       RegIrqStatus: apb_prdata = 32'(irq_status);
       RegIrqEnable: apb_prdata = 32'(irq_enable);
+      RegEccInjectCtrl: apb_prdata = ecc_ctrl_value;
+      RegEccInjectBits: apb_prdata = ecc_bits_value;
+      RegEccInjectLoc: apb_prdata = ecc_loc_value;
       default: begin
         if (word_addr >= RegErrCount0 && word_addr < RegErrCount0 + 12'(4 * NumErrClasses)) begin
           apb_prdata = err_count[word_addr[5:2]];
@@ -431,11 +621,5 @@ module iny_maint
       end
     endcase
   end
-
-  // ECC injection acknowledge, consumed by the injection register
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ecc_injected;
-  assign unused_ecc_injected = |events.ecc_injected;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

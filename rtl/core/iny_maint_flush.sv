@@ -17,10 +17,12 @@ module iny_maint_flush
     // occupancy
     input logic [NumBanks-1:0] trackers_idle,
     input logic                clf_idle,
+    input logic                orphan_present,
 
     // CacheFlushed
     output logic cache_flushed_start,
     input  logic cache_flushed_done,
+    input  logic cache_flushed_timeout,
 
     // status
     output logic hold,
@@ -90,7 +92,13 @@ module iny_maint_flush
   end
 
   // SEQUENCE
-  assign cache_flushed_start = (state == FLUSH_EVICTS) && settled && all_idle && link_active;
+  // An orphan holds its tracker until a late message that may never come, so the flush gives up as
+  // soon as it sees one. It also gives up during the sweep, where evicts waiting for trackers held
+  // by orphans would otherwise repeat passes without end.
+  logic fail;
+
+  assign fail = orphan_present || cache_flushed_timeout;
+  assign cache_flushed_start = (state == FLUSH_EVICTS) && settled && all_idle && link_active && !fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,8 +122,8 @@ module iny_maint_flush
           done   <= 1'b0;
           error  <= 1'b0;
         end
-      end else if (!link_active) begin
-        // On link-down nothing more is sent and AXI traffic is released at once.
+      end else if (!link_active || fail) begin
+        // On link-down or an orphan nothing more is sent and AXI traffic is released at once.
         state <= FLUSH_IDLE;
         done <= 1'b1;
         error <= 1'b1;

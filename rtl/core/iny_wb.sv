@@ -2,15 +2,16 @@
 module iny_wb
   import iny_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-          iny_wt_if.wb          wt,
-          iny_h2d_wt_if.wb      h2d_wt,
-          iny_linebuf_if.buffer wtbuf,
-          iny_d2h_if.wb         d2h,
-          iny_cmpl_if.source    cmpl,
-          iny_csr_if.unit       csr,
-          iny_event_if.source   events
+    input  logic                                clk,
+    input  logic                                rst_n,
+           iny_wt_if.wb                         wt,
+           iny_h2d_wt_if.wb                     h2d_wt,
+           iny_linebuf_if.buffer                wtbuf,
+           iny_d2h_if.wb                        d2h,
+           iny_cmpl_if.source                   cmpl,
+           iny_csr_if.unit                      csr,
+           iny_event_if.source                  events,
+    output logic                 [NumPorts-1:0] weak_orphaned
 );
 
   localparam int unsigned CmplLane = CmplSrcWb;
@@ -20,6 +21,8 @@ module iny_wb
   localparam int unsigned ErrPtrW = $clog2(ErrDepth);
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
   localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
+  localparam int unsigned AgeW = 3;
+  localparam int unsigned TickW = 24;
 
   typedef logic [NumWrTrk-1:0] trk_vec_t;
 
@@ -112,6 +115,8 @@ module iny_wb
   trk_vec_t    pull_pending;
   trk_vec_t    fwd_pending;
   trk_vec_t    cancelled;
+  trk_vec_t    orphaned;
+  trk_vec_t    timed_out;
   d2h_req_op_e opcode         [NumWrTrk];
   line_addr_t  line           [NumWrTrk];
   uqid_t       pull_uqid      [NumWrTrk];
@@ -125,6 +130,7 @@ module iny_wb
   trk_vec_t    fwd_take;
   trk_vec_t    pull_take;
   trk_vec_t    retire;
+  trk_vec_t    orphan_take;
 
   assign abort = !csr.link_active;
 
@@ -244,9 +250,16 @@ module iny_wb
   trk_vec_t data_left_next;
   trk_vec_t req_issued_next;
   trk_vec_t pull_committed_next;
+  trk_vec_t orphaned_next;
+  trk_vec_t timed_out_next;
+  trk_vec_t age_full;
+  trk_vec_t waiting;
+  logic     tick;
 
   always_comb begin
     busy_next           = busy & ~retire;
+    orphaned_next       = (orphaned | orphan_take) & ~retire;
+    timed_out_next      = (timed_out | (tick ? (waiting & age_full) : '0)) & ~orphan_take & ~retire;
     has_data_next       = has_data;
     go_seen_next        = go_seen;
     pull_seen_next      = pull_seen;
@@ -284,6 +297,7 @@ module iny_wb
     if (abort) begin
       pull_pending_next = '0;
       fwd_pending_next  = '0;
+      timed_out_next    = '0;
     end
 
     if (alloc_any) begin
@@ -298,6 +312,7 @@ module iny_wb
       data_left_next[gnt_idx_q]      = 1'b0;
       req_issued_next[gnt_idx_q]     = 1'b0;
       pull_committed_next[gnt_idx_q] = 1'b0;
+      timed_out_next[gnt_idx_q]      = 1'b0;
       has_data_next[gnt_idx_q]       = wtbuf.valid && (wtbuf.idx == gnt_idx_q);
     end
   end
@@ -321,6 +336,8 @@ module iny_wb
       pull_pending   <= '0;
       fwd_pending    <= '0;
       cancelled      <= '0;
+      orphaned       <= '0;
+      timed_out      <= '0;
     end else begin
       busy           <= busy_next;
       has_data       <= has_data_next;
@@ -334,6 +351,8 @@ module iny_wb
       pull_pending   <= pull_pending_next;
       fwd_pending    <= fwd_pending_next;
       cancelled      <= cancelled_next;
+      orphaned       <= orphaned_next;
+      timed_out      <= timed_out_next;
       if (alloc_any) begin
         expects_data[gnt_idx_q] <= alloc_pick.has_data;
         is_evict[gnt_idx_q]     <= (alloc_pick.opcode == D2H_DIRTY_EVICT) ||
@@ -391,8 +410,75 @@ module iny_wb
   assign wt.req_issued     = req_issued;
   assign wt.pull_committed = pull_committed;
   assign wt.data_left      = data_left;
+  assign wt.orphaned       = orphaned;
   assign h2d_wt.busy       = busy;
   assign h2d_wt.expect_rsp = req_issued;
+
+  // TIMEOUTS
+  // Ages count ticks from allocation and stop at 7. A tracker still waiting for a host message at the
+  // next tick has reached 8 and times out.
+  logic     [TickW-1:0] tick_count;
+  logic     [ AgeW-1:0] age        [NumWrTrk];
+  trk_vec_t             port_weak  [NumPorts];
+
+  assign waiting = busy & ~orphaned & ~cancelled & (~go_seen | need_ext);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count <= '0;
+      tick       <= 1'b0;
+    end else if (csr.ctrl.timeout_tick == '0) begin
+      tick_count <= '0;
+      tick       <= 1'b0;
+    end else if (tick_count == '0) begin
+      tick_count <= csr.ctrl.timeout_tick - 1'b1;
+      tick       <= 1'b1;
+    end else begin
+      tick_count <= tick_count - 1'b1;
+      tick       <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NumWrTrk; i++) begin
+        age[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumWrTrk; i++) begin
+        if (alloc_any && (gnt_idx_q == wr_trk_t'(i))) begin
+          age[i] <= '0;
+        end else if (tick && busy[i] && !age_full[i]) begin
+          age[i] <= age[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumWrTrk; i++) begin
+      age_full[i] = (age[i] == '1);
+    end
+  end
+
+  // ORPHANED WEAK WRITES PER PORT
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < NumWrTrk; i++) begin
+        port_weak[p][i] = weak_write[i] && (cmpl_port[i] == port_t'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weak_orphaned <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        weak_orphaned[p] <= ((orphaned & port_weak[p]) != '0);
+      end
+    end
+  end
 
   // WEAK WRITE COUNT
   logic [1:0] weak_retire;
@@ -447,13 +533,18 @@ module iny_wb
       .wr_data_ready (d2h.wr_data_ready)
   );
 
-  // RETIREMENT
-  // Two retire lanes, one per half of the trackers, each feeding one completion lane.
+  // RETIREMENT AND TIMEOUT COMPLETION
+  // Two lanes, one per half of the trackers, each feeding one completion lane. A lane either retires
+  // a tracker or answers the AXI write of a timed-out one, and a tracker ready to retire goes first.
   trk_vec_t                done;
   trk_vec_t                dirty_lost;
   logic                    err_room_retire;
   logic     [NumWrTrk-1:0] retire_req;
-  logic     [ HalfTrk-1:0] retire_gnt      [2];
+  logic     [NumWrTrk-1:0] timeout_req;
+  logic     [NumWrTrk-1:0] lane_req;
+  logic     [ HalfTrk-1:0] lane_gnt        [2];
+  logic     [         1:0] lane_valid;
+  logic     [         1:0] lane_timeout;
   logic     [         1:0] retire_valid;
   wr_trk_t                 retire_idx      [2];
 
@@ -461,6 +552,8 @@ module iny_wb
   assign done = busy & (abort ? '1 : (~fwd_pending & ~pull_pending & (has_data | ~expects_data) &
       (cancelled | (go_seen & ~need_ext))));
   assign retire_req = done & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
+  assign timeout_req = (abort || !err_room_retire) ? '0 : (timed_out & waiting & ~retire_req);
+  assign lane_req = retire_req | timeout_req;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_retire
     iny_rr_arb #(
@@ -468,24 +561,28 @@ module iny_wb
     ) u_retire_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .request(retire_req[lane*HalfTrk+:HalfTrk]),
+        .request(lane_req[lane*HalfTrk+:HalfTrk]),
         .advance(1'b1),
-        .grant  (retire_gnt[lane])
+        .grant  (lane_gnt[lane])
     );
 
     always_comb begin
       retire_idx[lane] = '0;
       for (int i = 0; i < HalfTrk; i++) begin
-        if (retire_gnt[lane][i]) retire_idx[lane] = wr_trk_t'(lane * HalfTrk + i);
+        if (lane_gnt[lane][i]) retire_idx[lane] = wr_trk_t'(lane * HalfTrk + i);
       end
     end
 
-    assign retire_valid[lane] = (retire_gnt[lane] != '0);
-    assign retire[lane*HalfTrk+:HalfTrk] = retire_gnt[lane];
+    assign lane_valid[lane] = (lane_gnt[lane] != '0);
+    assign retire[lane*HalfTrk+:HalfTrk] = lane_gnt[lane] & retire_req[lane*HalfTrk+:HalfTrk];
+    assign orphan_take[lane*HalfTrk+:HalfTrk] = lane_gnt[lane] & timeout_req[lane*HalfTrk+:HalfTrk];
+    assign retire_valid[lane] = lane_valid[lane] && retire_req[retire_idx[lane]];
+    assign lane_timeout[lane] = lane_valid[lane] && !retire_req[retire_idx[lane]];
     assign weak_retire[lane] = retire_valid[lane] && weak_write[retire_idx[lane]];
   end
 
   // COMPLETIONS
+  // An orphan retires without a completion because its timeout already answered the write.
   logic        [1:0] cmpl_valid_q;
   completion_t       cmpl_q       [2];
 
@@ -494,7 +591,8 @@ module iny_wb
       cmpl_valid_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        cmpl_valid_q[lane] <= retire_valid[lane] && complete[retire_idx[lane]];
+        cmpl_valid_q[lane] <= lane_valid[lane] && complete[retire_idx[lane]] &&
+            (lane_timeout[lane] || !orphaned[retire_idx[lane]]);
       end
     end
   end
@@ -503,7 +601,7 @@ module iny_wb
     for (int lane = 0; lane < 2; lane++) begin
       cmpl_q[lane].port       <= cmpl_port[retire_idx[lane]];
       cmpl_q[lane].burst      <= cmpl_burst[retire_idx[lane]];
-      cmpl_q[lane].error      <= error[retire_idx[lane]] || abort;
+      cmpl_q[lane].error      <= error[retire_idx[lane]] || abort || lane_timeout[lane];
       cmpl_q[lane].weak_write <= weak_write[retire_idx[lane]];
     end
   end
@@ -532,8 +630,12 @@ module iny_wb
     for (int lane = 0; lane < 2; lane++) begin
       err_push[lane] = rsp_apply[lane] && answer[lane].log && err_room_rsp;
       err_push_event[lane] = '{answer[lane].log_class, wr_cqid(h2d_wt.rsp_idx[lane]), line[h2d_wt.rsp_idx[lane]]};
-      err_push[2+lane] = retire_valid[lane] && abort && dirty_lost[retire_idx[lane]];
-      err_push_event[2+lane] = '{ERR_DIRTY_LOST, wr_cqid(retire_idx[lane]), line[retire_idx[lane]]};
+      err_push[2+lane] = lane_timeout[lane] || (retire_valid[lane] && abort && dirty_lost[retire_idx[lane]]);
+      if (lane_timeout[lane]) begin
+        err_push_event[2+lane] = '{ERR_TIMEOUT, wr_cqid(retire_idx[lane]), line[retire_idx[lane]]};
+      end else begin
+        err_push_event[2+lane] = '{ERR_DIRTY_LOST, '0, line[retire_idx[lane]]};
+      end
     end
   end
 

@@ -17,6 +17,7 @@ interface iny_maint_if;
   clf_trk_t match_idx[NumBanks];
   logic [NumClfTrk-1:0] clf_busy;
   logic [NumClfTrk-1:0] clf_retiring;
+  logic [NumClfTrk-1:0] clf_orphaned;
 
   // one CLFlush allocation per cycle across banks: request in S2, grant used in S3
   logic [NumBanks-1:0] clf_req;
@@ -28,7 +29,9 @@ interface iny_maint_if;
   burst_t clf_alloc_burst[NumBanks];
 
   // tracker occupancy seen by the flush
-  logic [NumBanks-1:0] trackers_idle;  // registered: no read tracker of the bank and no write tracker busy
+  logic [NumBanks-1:0] trackers_idle;  // registered: no read tracker of the bank, no write tracker and no sweep op busy
+  logic [NumBanks-1:0] sweep_lost;  // recovery sweep found an M line
+  line_addr_t sweep_lost_line[NumBanks];
   logic cache_flushed_pending;  // CacheFlushed requested and its GO-I not yet in
 
   modport maint(
@@ -43,6 +46,7 @@ interface iny_maint_if;
       output match_idx,
       output clf_busy,
       output clf_retiring,
+      output clf_orphaned,
       input clf_req,
       output clf_free_valid,
       output clf_free_idx,
@@ -51,7 +55,9 @@ interface iny_maint_if;
       input clf_alloc_port,
       input clf_alloc_burst,
       input trackers_idle,
-      output cache_flushed_pending
+      output cache_flushed_pending,
+      input sweep_lost,
+      input sweep_lost_line
   );
   modport bank(
       input op_valid,
@@ -65,6 +71,7 @@ interface iny_maint_if;
       input match_idx,
       input clf_busy,
       input clf_retiring,
+      input clf_orphaned,
       output clf_req,
       input clf_free_valid,
       input clf_free_idx,
@@ -73,6 +80,8 @@ interface iny_maint_if;
       output clf_alloc_port,
       output clf_alloc_burst,
       output trackers_idle,
-      input cache_flushed_pending
+      input cache_flushed_pending,
+      output sweep_lost,
+      output sweep_lost_line
   );
 endinterface

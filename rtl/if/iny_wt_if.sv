@@ -16,6 +16,7 @@ interface iny_wt_if;
   logic [NumWrTrk-1:0] req_issued;
   logic [NumWrTrk-1:0] pull_committed;
   logic [NumWrTrk-1:0] data_left;
+  logic [NumWrTrk-1:0] orphaned;  // timed out, busy until its late message
 
   // one allocation per cycle across banks: request in S2, grant used in S3
   logic [NumBanks-1:0] alloc_req;
@@ -44,6 +45,7 @@ interface iny_wt_if;
       input req_issued,
       input pull_committed,
       input data_left,
+      input orphaned,
       output alloc_req,
       output alloc_req_weak,
       input alloc_gnt,
@@ -68,6 +70,7 @@ interface iny_wt_if;
       output req_issued,
       output pull_committed,
       output data_left,
+      output orphaned,
       input alloc_req,
       input alloc_req_weak,
       output alloc_gnt,
