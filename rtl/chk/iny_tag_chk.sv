@@ -9,14 +9,14 @@ module iny_tag_chk
     // S0
     input logic    [NumOpLanes-1:0] port_valid,
     input logic    [NumOpLanes-1:0] port_ready,
-    input logic                   rt_install_valid,
-    input logic                   rt_install_ready,
-    input logic                   snp_op_valid,
-    input logic                   snp_op_ready,
-    input logic                   maint_op_valid,
-    input logic                   maint_op_ready,
-    input logic    [         4:0] takes,
-    input credit_t                credits,
+    input logic                     rt_install_valid,
+    input logic                     rt_install_ready,
+    input logic                     snp_op_valid,
+    input logic                     snp_op_ready,
+    input logic                     maint_op_valid,
+    input logic                     maint_op_ready,
+    input logic    [           6:0] takes,
+    input credit_t                  credits,
 
     // pipeline
     input logic s1_valid,
@@ -42,7 +42,11 @@ module iny_tag_chk
     input logic                        wt_alloc_gnt,
     input wr_trk_t                     wt_alloc_idx,
     input logic     [RdTrkPerBank-1:0] rt_busy,
+    input logic     [RdTrkPerBank-1:0] rt_orphaned,
     input logic     [    NumWrTrk-1:0] wt_busy,
+    input logic     [    NumWrTrk-1:0] wt_orphaned,
+    input logic     [   NumClfTrk-1:0] clf_busy,
+    input logic     [   NumClfTrk-1:0] clf_orphaned,
     input logic                        clf_alloc_valid,
     input logic                        clf_gnt,
     input logic     [    NumWrTrk-1:0] wt_retiring,
@@ -58,14 +62,24 @@ module iny_tag_chk
     input logic s3_port,
 
     // replay buffer
-    input leave_e       leave,
-    input wait_e        leave_wait,
+    input logic                           s3_snoop,
+    input leave_e                         leave,
+    input wait_e                          leave_wait,
     /* verilator lint_off UNUSEDSIGNAL */
     // Wide enough for every wait kind, while a tracker index uses the low bits only.
-    input wait_idx_t    leave_wait_idx,
+    input wait_idx_t                      leave_wait_idx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         replay_alloc,
-    input entry_count_t free_count
+    input logic                           replay_alloc,
+    input entry_count_t                   free_count,
+    input logic         [ReplayDepth-1:0] cam_match,
+    input logic         [ReplayDepth-1:0] snoop_eligible,
+    input logic                           axi_replay_take,
+
+    // recovery sweep
+    input logic redo_push,
+    input logic redo_full,
+    input logic sweep_lost,
+    input logic link_active
 );
 
   // ARBITRATION
@@ -174,6 +188,10 @@ module iny_tag_chk
   a_replay_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) replay_alloc |-> (free_count != '0));
 
+  // Only the youngest AXI op of a line is a CAM tail, so a newer op parks behind exactly one entry.
+  a_replay_cam_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cam_match));
+
   // No op parks on a free tracker. The write tracker allocated in the same cycle counts as busy.
   a_park_rt_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,57 +202,105 @@ module iny_tag_chk
       (leave == LEAVE_PARK && leave_wait == WAIT_WT && !(wt_alloc_valid && wr_trk_t'(leave_wait_idx) == wt_alloc_idx))
       |-> wt_busy[wr_trk_t'(leave_wait_idx)]);
 
+  a_park_clf_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_CLF) |-> clf_busy[clf_trk_t'(leave_wait_idx)]);
+
+  // No AXI op parks on an orphaned tracker. A snoop may wait on an orphaned read tracker whose GO is in.
+  a_park_rt_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_RT && !s3_snoop) |-> !rt_orphaned[rd_trk_t'(leave_wait_idx)]);
+
+  a_park_wt_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_WT) |-> !wt_orphaned[wr_trk_t'(leave_wait_idx)]);
+
+  a_park_clf_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_CLF) |-> !clf_orphaned[clf_trk_t'(leave_wait_idx)]);
+
+  // Woken snoops are picked ahead of woken AXI ops.
+  a_snoop_replay_first :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_replay_take |-> (snoop_eligible == '0));
+
+  // RECOVERY SWEEP
+  a_sweep_redo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) redo_push |-> !redo_full);
+
+  a_sweep_lost_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_lost |-> !link_active);
+
 endmodule
 
 bind iny_tag_bank iny_tag_chk u_tag_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .port_valid           (port_valid),
-    .port_ready           (port_ready),
-    .rt_install_valid     (rt_install_valid),
-    .rt_install_ready     (rt_install_ready),
-    .snp_op_valid         (snp_op_valid),
-    .snp_op_ready         (snp_op_ready),
-    .maint_op_valid       (maint_op_valid),
-    .maint_op_ready       (maint_op_ready),
-    .takes                ({take_snoop, take_install, take_replay, take_maint, take_port}),
-    .credits              (credits),
-    .s1_valid             (s1_valid),
-    .s2_valid             (s2_valid),
-    .s3_valid             (s3_valid),
-    .s1_set               (s1_op.set),
-    .s2_set               (s2_op.set),
-    .s3_set               (s3_op.set),
-    .s3_takes_credit      (s3_takes_credit),
-    .dop_valid            (dop_valid),
-    .state_read           (s0_valid),
-    .state_read_set       (s0_op.set),
-    .state_write          (state_write),
-    .tag_read_even        (g_tag_half[0].read),
-    .tag_write_even       (g_tag_half[0].write),
-    .tag_read_odd         (g_tag_half[1].read),
-    .tag_write_odd        (g_tag_half[1].write),
-    .rt_alloc_valid       (rt_alloc_valid),
-    .rt_free_valid        (rt_free_valid),
-    .wt_alloc_valid       (wt_alloc_valid),
-    .wt_alloc_gnt         (wt_alloc_gnt),
-    .wt_alloc_idx         (wt_alloc_idx),
-    .rt_busy              (rt_busy),
-    .wt_busy              (wt_busy),
-    .clf_alloc_valid      (clf_alloc_valid),
-    .clf_gnt              (clf_gnt),
-    .wt_retiring          (wt_retiring),
-    .clf_retiring         (clf_retiring),
-    .s3_wt_match          (wt_match_live),
-    .s3_wt_idx            (s3_wt_idx),
-    .s3_clf_match         (clf_match_live),
-    .s3_clf_idx           (s3_clf_idx),
-    .flush_hold           (flush_hold),
+    .clk(clk),
+    .rst_n(rst_n),
+    .port_valid(port_valid),
+    .port_ready(port_ready),
+    .rt_install_valid(rt_install_valid),
+    .rt_install_ready(rt_install_ready),
+    .snp_op_valid(snp_op_valid),
+    .snp_op_ready(snp_op_ready),
+    .maint_op_valid(maint_op_valid),
+    .maint_op_ready(maint_op_ready),
+    .takes({
+      u_arb.take_snoop,
+      u_arb.take_replay_snoop,
+      u_arb.take_install,
+      u_arb.take_replay,
+      u_arb.take_redo,
+      u_arb.take_maint,
+      u_arb.take_port
+    }),
+    .credits(u_arb.credits),
+    .s1_valid(s1_valid),
+    .s2_valid(s2_valid),
+    .s3_valid(s3_valid),
+    .s1_set(s1_op.set),
+    .s2_set(s2_op.set),
+    .s3_set(s3_op.set),
+    .s3_takes_credit(u_arb.s3_takes_credit),
+    .dop_valid(dop_valid),
+    .state_read(s0_valid),
+    .state_read_set(s0_op.set),
+    .state_write(state_write),
+    .tag_read_even(g_tag_half[0].read),
+    .tag_write_even(g_tag_half[0].write),
+    .tag_read_odd(g_tag_half[1].read),
+    .tag_write_odd(g_tag_half[1].write),
+    .rt_alloc_valid(rt_alloc_valid),
+    .rt_free_valid(rt_free_valid),
+    .wt_alloc_valid(wt_alloc_valid),
+    .wt_alloc_gnt(wt_alloc_gnt),
+    .wt_alloc_idx(wt_alloc_idx),
+    .rt_busy(rt_busy),
+    .rt_orphaned(rt_orphaned),
+    .wt_busy(wt_busy),
+    .wt_orphaned(wt_orphaned),
+    .clf_busy(clf_busy),
+    .clf_orphaned(clf_orphaned),
+    .clf_alloc_valid(clf_alloc_valid),
+    .clf_gnt(clf_gnt),
+    .wt_retiring(wt_retiring),
+    .clf_retiring(clf_retiring),
+    .s3_wt_match(wt_match_live),
+    .s3_wt_idx(s3.wt_idx),
+    .s3_clf_match(clf_match_live),
+    .s3_clf_idx(s3.clf_idx),
+    .flush_hold(flush_hold),
     .cache_flushed_pending(cache_flushed_pending),
-    .s3_port              (s3_valid && s3_op.src == iny_tag_pkg::SRC_PORT),
-    .leave                (s3_valid ? leave : iny_tag_pkg::LEAVE_NONE),
-    .leave_wait           (leave_wait),
-    .leave_wait_idx       (leave_wait_idx),
-    .replay_alloc         (u_replay.alloc),
-    .free_count           (free_count)
+    .s3_port(s3_valid && s3_op.src == iny_tag_pkg::SRC_PORT),
+    .s3_snoop(s3_op.src == iny_tag_pkg::SRC_SNOOP),
+    .leave(s3_valid ? leave : iny_tag_pkg::LEAVE_NONE),
+    .leave_wait(leave_wait),
+    .leave_wait_idx(leave_wait_idx),
+    .replay_alloc(u_replay.alloc),
+    .free_count(free_count),
+    .cam_match(u_replay.cam_match),
+    .snoop_eligible(u_replay.snoop_eligible),
+    .axi_replay_take(u_arb.take_replay),
+    .redo_push(u_sweep.redo_push),
+    .redo_full(u_sweep.redo_full),
+    .sweep_lost(sweep_lost),
+    .link_active(link_active)
 );

@@ -2,9 +2,7 @@
 module iny_tag_decide
   import iny_pkg::*;
   import iny_tag_pkg::*;
-#(
-    parameter int unsigned Bank = 0
-) (
+(
     input logic valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The pipeline op and the control word carry fields for other stages and units.
@@ -19,18 +17,18 @@ module iny_tag_decide
     input logic        victim_valid,
     input way_t        victim_way,
     input line_state_e victim_state,
-    input tag_t        victim_tag,
-    input logic        flush_valid,   // maintenance flush: first way holding a line
-    input way_t        flush_way,
-    input line_state_e flush_state,
-    input tag_t        flush_tag,
+    input logic        flush_valid,   // maintenance flush: some way holds a line
     input logic        flush_more,
+    input way_t        evict_way,     // flush line, else hit line, else victim
+    input line_state_e evict_state,
+    input line_addr_t  evict_line,
 
     // same-line trackers with their live flags
     input logic     rt_match,
     input rd_trk_t  rt_idx,
     input logic     rt_busy,
     input logic     rt_go_received,
+    input logic     rt_orphaned,
     input logic     wt_match,
     input wr_trk_t  wt_idx,
     input logic     wt_dropped,         // matched tracker retired in flight
@@ -40,11 +38,14 @@ module iny_tag_decide
     input logic     wt_req_issued,
     input logic     wt_pull_committed,
     input logic     wt_data_left,
+    input logic     wt_orphaned,
     input logic     clf_match,
     input clf_trk_t clf_idx,
     input logic     clf_dropped,
+    input logic     clf_orphaned,
     input logic     tail_valid,         // older parked op of the line
     input entry_t   tail_entry,
+    input way_vec_t keep_ways,          // recovery sweep: M ways left for the next pass
 
     // resources
     input logic    rt_free_valid,
@@ -102,16 +103,13 @@ module iny_tag_decide
 );
 
   clean_policy_e policy;
-  line_addr_t victim_line;
   logic victim_present;
-  logic victim_leaves;
-  logic victim_has_data;
-  d2h_req_op_e victim_opcode;
-  logic hit_dirty;
   logic hit_clean;
   logic hit_leaves;
-  logic hit_has_data;
-  d2h_req_op_e hit_evict_opcode;
+  logic evict;
+  logic evict_present;
+  logic evict_leaves;
+  logic evict_has_data;
   logic rt_conflict;
   logic wt_conflict;
   logic write_class;
@@ -119,9 +117,8 @@ module iny_tag_decide
   logic own_as_strong;
   logic strong_class;
   logic uncached_class;
-  line_addr_t flush_line;
-  logic flush_leaves;
-  logic flush_has_data;
+  logic park_behind;
+  logic orphan_match;
   logic install_abort;
 
   // line state and PLRU updates merged into one masked write
@@ -136,24 +133,14 @@ module iny_tag_decide
   assign policy = (ctrl.clean_policy == CLEAN_EVICT_NO_DATA || ctrl.clean_policy == CLEAN_EVICT) ?
       ctrl.clean_policy : CLEAN_SILENT;
 
-  function automatic d2h_req_op_e evict_opcode(line_state_e state);
-    if (state == LINE_M) return D2H_DIRTY_EVICT;
-    if (policy == CLEAN_EVICT) return D2H_CLEAN_EVICT;
-    return D2H_CLEAN_EVICT_NO_DATA;
-  endfunction
+  // EVICTED LINE
+  assign evict_present = (evict_state == LINE_S) || (evict_state == LINE_E) || (evict_state == LINE_M);
+  assign evict_leaves = (evict_state == LINE_M) || (evict_present && policy != CLEAN_SILENT);
+  assign evict_has_data = (evict_state == LINE_M) || (evict_present && policy == CLEAN_EVICT);
 
-  // VICTIM AND HIT LINE
-  assign victim_line = line_of(bank_t'(Bank), op.set, victim_tag);
   assign victim_present = (victim_state == LINE_S) || (victim_state == LINE_E) || (victim_state == LINE_M);
-  assign victim_leaves = (victim_state == LINE_M) || (victim_present && policy != CLEAN_SILENT);
-  assign victim_has_data = (victim_state == LINE_M) || (victim_present && policy == CLEAN_EVICT);
-  assign victim_opcode = evict_opcode(victim_state);
-
-  assign hit_dirty = hit && (hit_state == LINE_M);
   assign hit_clean = hit && (hit_state == LINE_S || hit_state == LINE_E);
-  assign hit_leaves = hit_dirty || (hit_clean && policy != CLEAN_SILENT);
-  assign hit_has_data = hit_dirty || (hit_clean && policy == CLEAN_EVICT);
-  assign hit_evict_opcode = evict_opcode(hit_state);
+  assign hit_leaves = hit && evict_leaves;
 
   assign rt_conflict = rt_match && rt_busy;
   assign wt_conflict = wt_match && wt_busy;
@@ -165,10 +152,9 @@ module iny_tag_decide
   assign strong_class = (op.kind == LOP_WR_STRONG) || own_as_strong;
   assign uncached_class = (op.kind == LOP_WR_WEAK) || strong_class;
 
-  // FLUSH SWEEP LINE
-  assign flush_line = line_of(bank_t'(Bank), op.set, flush_tag);
-  assign flush_leaves = (flush_state == LINE_M) || (policy != CLEAN_SILENT);
-  assign flush_has_data = (flush_state == LINE_M) || (policy == CLEAN_EVICT);
+  // An op behind an older parked op of the line keeps its place, even when the tracker is orphaned.
+  assign park_behind = !op.replay && tail_valid;
+  assign orphan_match = (rt_conflict && rt_orphaned) || (wt_conflict && wt_orphaned) || (clf_match && clf_orphaned);
 
   assign install_abort = op.aborted || !link_active;
 
@@ -179,6 +165,7 @@ module iny_tag_decide
     plru_write = 1'b0;
     plru_way = '0;
     clear_set = 1'b0;
+    evict = 1'b0;
     tag_write = 1'b0;
     rt_alloc_valid = 1'b0;
     rt_alloc = '0;
@@ -225,8 +212,9 @@ module iny_tag_decide
         SRC_PORT: begin
           leave = LEAVE_DONE;
 
-          if (!link_active) begin
-            // Link down: answer with an error and allocate nothing.
+          if (!link_active || op.inactive || (orphan_match && !park_behind)) begin
+            // Link down, accepted before activation or orphaned tracker: answer with an error and
+            // allocate nothing.
             if (op.kind == LOP_READ) begin
               dop_valid = 1'b1;
               dop.kind  = DOP_ERROR_PORT;
@@ -239,7 +227,7 @@ module iny_tag_decide
               end
             end
 
-          end else if (!op.replay && tail_valid) begin
+          end else if (park_behind) begin
             leave = LEAVE_PARK;
             leave_wait = WAIT_ENTRY;
             leave_chain = 1'b1;
@@ -325,11 +313,12 @@ module iny_tag_decide
             if (!victim_valid || !rt_free_valid) begin
               leave = LEAVE_PARK;
               leave_wait = WAIT_RT_FREE;
-            end else if (victim_leaves && !wt_gnt) begin
+            end else if (evict_leaves && !wt_gnt) begin
               leave = LEAVE_PARK;
               leave_wait = WAIT_WT_FREE;
             end else begin
               ev_eviction = victim_present;
+              evict = 1'b1;
               tag_write = 1'b1;
               way_write = 1'b1;
               way_index = victim_way;
@@ -343,20 +332,6 @@ module iny_tag_decide
               end else begin
                 rt_alloc.opcode = ctrl.rd_shared ? D2H_RD_SHARED : D2H_RD_ANY;
               end
-              if (victim_leaves) begin
-                wt_alloc_valid = 1'b1;
-                wt_alloc.opcode = victim_opcode;
-                wt_alloc.line = victim_line;
-                wt_alloc.victim = 1'b1;
-                wt_alloc.has_data = victim_has_data;
-              end
-              if (victim_has_data) begin
-                dop_valid = 1'b1;
-                dop.kind = DOP_VICTIM;
-                dop.line = victim_line;
-                dop.way = victim_way;
-                dop.wr_trk = wt_gnt_idx;
-              end
             end
 
           end else begin
@@ -367,20 +342,10 @@ module iny_tag_decide
                 leave_wait = WAIT_WT_FREE;
               end else begin
                 ev_eviction = 1'b1;
+                evict = 1'b1;
                 way_write = 1'b1;
                 way_index = hit_way;
                 way_state = LINE_I;
-                wt_alloc_valid = 1'b1;
-                wt_alloc.opcode = hit_evict_opcode;
-                wt_alloc.line = op.line;
-                wt_alloc.victim = 1'b1;
-                wt_alloc.has_data = hit_has_data;
-                if (hit_has_data) begin
-                  dop_valid = 1'b1;
-                  dop.kind = DOP_VICTIM;
-                  dop.way = hit_way;
-                  dop.wr_trk = wt_gnt_idx;
-                end
                 leave = LEAVE_PARK;
                 leave_wait = WAIT_WT;
                 leave_wait_idx = wait_idx_t'(wt_gnt_idx);
@@ -440,10 +405,10 @@ module iny_tag_decide
         // so a read returns zero data and an ownership write only releases its port line. An
         // install that reaches S3 after link-down is aborted the same way.
         SRC_INSTALL: begin
-          way_write = !op.no_allocate;
+          way_write = !op.no_allocate && !op.timeout;
           way_index = op.way;
           way_state = LINE_I;
-          if (!op.orphan && !op.no_allocate && !install_abort) begin
+          if (!op.no_allocate && !install_abort) begin
             unique case (op.go_state)
               GO_M: way_state = LINE_M;
               GO_E: way_state = (op.kind == LOP_WR_OWN) ? LINE_M : LINE_E;
@@ -453,7 +418,11 @@ module iny_tag_decide
           end
           dop.way = op.way;
           dop.rd_trk = op.rd_trk;
-          if (install_abort) begin
+          if (op.timeout) begin
+            // Timed out: answer the AXI op now. The tracker, its way and the port write data stay for the late GO.
+            dop_valid = (op.kind == LOP_READ);
+            dop.kind  = DOP_ERROR_PORT;
+          end else if (install_abort) begin
             dop_valid = (op.kind == LOP_WR_OWN) || !op.orphan;
             dop.kind  = (op.kind == LOP_WR_OWN) ? DOP_RELEASE : DOP_ERROR_PORT;
           end else begin
@@ -465,10 +434,10 @@ module iny_tag_decide
             dop.merge = (op.kind == LOP_WR_OWN);
             dop.error = (op.go_state == GO_ERR);
           end
-          cmpl_valid = (op.kind == LOP_WR_OWN) && !op.orphan;
-          cmpl.error = ((op.go_state != GO_M) && (op.go_state != GO_E)) || install_abort;
+          cmpl_valid = (op.kind == LOP_WR_OWN) && (!op.orphan || op.timeout);
+          cmpl.error = ((op.go_state != GO_M) && (op.go_state != GO_E)) || install_abort || op.timeout;
           cmpl.weak_write = 1'b0;
-          rt_retire_valid = 1'b1;
+          rt_retire_valid = !op.timeout;
         end
 
         // SNOOPS
@@ -546,34 +515,38 @@ module iny_tag_decide
           // One line per op. A line that must leave with a message and finds no write tracker
           // is left for the next pass.
           if (op.mop == MOP_FLUSH && link_active && flush_valid) begin
-            if (flush_leaves && !wt_gnt) begin
+            if (evict_leaves && !wt_gnt) begin
               flush_again = 1'b1;
             end else begin
               flush_again = flush_more;
               ev_eviction = 1'b1;
+              evict       = 1'b1;
               way_write   = 1'b1;
-              way_index   = flush_way;
+              way_index   = evict_way;
               way_state   = LINE_I;
-              if (flush_leaves) begin
-                wt_alloc_valid = 1'b1;
-                wt_alloc.opcode = evict_opcode(flush_state);
-                wt_alloc.line = flush_line;
-                wt_alloc.victim = 1'b1;
-                wt_alloc.has_data = flush_has_data;
-              end
-              if (flush_has_data) begin
-                dop_valid = 1'b1;
-                dop.kind = DOP_VICTIM;
-                dop.line = flush_line;
-                dop.way = flush_way;
-                dop.wr_trk = wt_gnt_idx;
-              end
             end
           end
         end
 
         default: ;
       endcase
+
+      // EVICTION MESSAGE AND DATA
+      if (evict && evict_leaves) begin
+        wt_alloc_valid = 1'b1;
+        wt_alloc.opcode = (evict_state == LINE_M) ? D2H_DIRTY_EVICT :
+            ((policy == CLEAN_EVICT) ? D2H_CLEAN_EVICT : D2H_CLEAN_EVICT_NO_DATA);
+        wt_alloc.line = evict_line;
+        wt_alloc.victim = 1'b1;
+        wt_alloc.has_data = evict_has_data;
+      end
+      if (evict && evict_has_data) begin
+        dop_valid = 1'b1;
+        dop.kind = DOP_VICTIM;
+        dop.line = evict_line;
+        dop.way = evict_way;
+        dop.wr_trk = wt_gnt_idx;
+      end
     end
   end
 
@@ -599,6 +572,9 @@ module iny_tag_decide
     if (clear_set) begin
       state_mask = '1;
       state_data = '0;
+      for (int w = 0; w < NumWays; w++) begin
+        if (keep_ways[w]) state_mask[w*StateW+:StateW] = '0;
+      end
     end
   end
 

@@ -41,6 +41,7 @@ package iny_tag_pkg;
     rob_slot_t rob_slot;
     wbuf_idx_t wbuf_idx;
     burst_t burst;
+    logic inactive;  // port op accepted before link activation
     snp_trk_t snp_trk;
     h2d_req_op_e snp_opcode;
     uqid_t snp_uqid;
@@ -49,6 +50,7 @@ package iny_tag_pkg;
     go_state_e go_state;
     logic poison;
     logic orphan;
+    logic timeout;
     logic aborted;
     logic no_allocate;
     mop_kind_e mop;
@@ -68,6 +70,35 @@ package iny_tag_pkg;
     h2d_req_op_e snp_opcode;
     uqid_t snp_uqid;
   } parked_op_t;
+
+  // S2 lookup results registered for the S3 decision.
+  typedef struct packed {
+    tag_row_t tag_row;
+    logic hit;  // line in S, E or M
+    way_t hit_way;
+    line_state_e hit_state;
+    logic pending;  // line in P
+    logic victim_valid;
+    way_t victim_way;
+    line_state_e victim_state;
+    logic flush_valid;  // maintenance flush: some way holds a line
+    logic flush_more;
+    way_t evict_way;  // line that leaves: flush line, else hit line, else victim
+    line_state_e evict_state;
+    line_addr_t evict_line;
+    way_vec_t m_ways;
+    logic rt_match;
+    rd_trk_t rt_idx;
+    logic wt_match;
+    wr_trk_t wt_idx;
+    logic wt_dropped;  // matched tracker retired since S1
+    logic clf_match;
+    clf_trk_t clf_idx;
+    logic clf_dropped;
+    logic tail_valid;  // older parked op of the line
+    entry_t tail_entry;
+    logic alloc_enable;
+  } lookup_t;
 
   // REPLAY WAITS
   typedef enum logic [2:0] {
@@ -128,6 +159,11 @@ package iny_tag_pkg;
     op.snp_opcode = parked.snp_opcode;
     op.snp_uqid = parked.snp_uqid;
     return op;
+  endfunction
+
+  // Ops that always wait for a write tracker, ownership writes included while allocation is off.
+  function automatic logic uncached_write(lop_kind_e kind, logic alloc_enable);
+    return (kind == LOP_WR_WEAK) || (kind == LOP_WR_STRONG) || (kind == LOP_WR_OWN && !alloc_enable);
   endfunction
 
   // PSEUDO-LRU

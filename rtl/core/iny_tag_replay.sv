@@ -15,6 +15,7 @@ module iny_tag_replay
     input  logic           credit_snoop,
     input  logic           hold_axi,
     output logic           pick_valid,
+    output logic           pick_snoop,         // the pick is a woken snoop
     output bank_op_t       pick_op,
     input  logic           pick_take,
 
@@ -33,13 +34,16 @@ module iny_tag_replay
     input entry_t    leave_tail,
 
     // wake events
-    input logic                    link_active,
-    input logic                    rt_retire_valid,
-    input rd_trk_t                 rt_retire_idx,
-    input logic    [ NumWrTrk-1:0] wt_retiring,
-    input logic                    wt_all_busy,
-    input logic    [NumClfTrk-1:0] clf_retiring,
-    input logic                    clf_all_busy,
+    input logic                       link_active,
+    input logic                       rt_retire_valid,
+    input rd_trk_t                    rt_retire_idx,
+    input logic    [RdTrkPerBank-1:0] rt_orphaned,
+    input logic    [    NumWrTrk-1:0] wt_retiring,
+    input logic    [    NumWrTrk-1:0] wt_orphaned,
+    input logic                       wt_all_busy,
+    input logic    [   NumClfTrk-1:0] clf_retiring,
+    input logic    [   NumClfTrk-1:0] clf_orphaned,
+    input logic                       clf_all_busy,
 
     // occupancy
     output entry_count_t free_count,
@@ -60,6 +64,8 @@ module iny_tag_replay
   logic [ReplayDepth-1:0] wake;
   logic [ReplayDepth-1:0] ready;
   logic [ReplayDepth-1:0] eligible;
+  logic [ReplayDepth-1:0] snoop_eligible;
+  logic [ReplayDepth-1:0] request;
   logic [ReplayDepth-1:0] grant;
   entry_t grant_entry;
   entry_t alloc_entry;
@@ -74,13 +80,16 @@ module iny_tag_replay
   assign free_entry = leave_op.entry;
 
   // WAKE CONDITIONS
-  function automatic logic woken(wait_e kind, wait_idx_t idx, logic is_weak);
+  // An AXI op also wakes while its tracker is orphaned, and its replay then completes with SLVERR. A snoop
+  // keeps waiting on an orphaned read tracker, because the late install still comes.
+  function automatic logic woken(wait_e kind, wait_idx_t idx, logic is_weak, logic is_snoop);
     logic result;
     unique case (kind)
       WAIT_NONE: result = 1'b1;
-      WAIT_RT: result = rt_retire_valid && (rt_retire_idx == rd_trk_t'(idx));
-      WAIT_WT: result = wt_retiring[wr_trk_t'(idx)];
-      WAIT_CLF: result = clf_retiring[clf_trk_t'(idx)];
+      WAIT_RT:
+      result = (rt_retire_valid && (rt_retire_idx == rd_trk_t'(idx))) || (!is_snoop && rt_orphaned[rd_trk_t'(idx)]);
+      WAIT_WT: result = wt_retiring[wr_trk_t'(idx)] || wt_orphaned[wr_trk_t'(idx)];
+      WAIT_CLF: result = clf_retiring[clf_trk_t'(idx)] || clf_orphaned[clf_trk_t'(idx)];
       WAIT_ENTRY: result = free_event && (free_entry == entry_t'(idx));
       WAIT_WT_FREE: result = any_wt_retiring || (!is_weak && !wt_all_busy);
       WAIT_RT_FREE: result = rt_retire_valid;
@@ -91,7 +100,9 @@ module iny_tag_replay
   endfunction
 
   for (genvar e = 0; e < ReplayDepth; e++) begin : g_wake
-    assign wake[e]  = valid[e] && (wait_kind[e] != WAIT_NONE) && woken(wait_kind[e], wait_idx[e], weak_write[e]);
+    assign wake[e] = valid[e] && (wait_kind[e] != WAIT_NONE) && woken(
+        wait_kind[e], wait_idx[e], weak_write[e], parked[e].snoop
+    );
     assign ready[e] = valid[e] && !inflight[e] && (wait_kind[e] == WAIT_NONE);
   end
 
@@ -105,14 +116,19 @@ module iny_tag_replay
         (stage_valid[1] && (stage_set[1] == entry_set)) || (stage_valid[2] && (stage_set[2] == entry_set));
     assign credit_ok = parked[e].snoop ? credit_snoop : (credit_main && !hold_axi);
     assign eligible[e] = ready[e] && !hazard && credit_ok && !(tag_block && (entry_set[0] == tag_block_half));
+    assign snoop_eligible[e] = eligible[e] && parked[e].snoop;
   end
+
+  // Woken snoops go first and take the snoop slot of S0, so they never queue behind AXI replays.
+  assign pick_snoop = (snoop_eligible != '0);
+  assign request = pick_snoop ? snoop_eligible : eligible;
 
   iny_rr_arb #(
       .Width(ReplayDepth)
   ) u_pick_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(eligible),
+      .request(request),
       .advance(pick_take),
       .grant  (grant)
   );
@@ -140,7 +156,7 @@ module iny_tag_replay
 
   // An op that parks on an event firing in the same cycle is stored ready.
   assign new_weak = (leave_op.src == SRC_PORT) && (leave_op.kind == LOP_WR_WEAK);
-  assign new_wait = woken(leave_wait, leave_wait_idx, new_weak) ? WAIT_NONE : leave_wait;
+  assign new_wait = woken(leave_wait, leave_wait_idx, new_weak, leave_op.src == SRC_SNOOP) ? WAIT_NONE : leave_wait;
 
   // ENTRY STATE
   always_ff @(posedge clk) begin

@@ -18,6 +18,8 @@ tests=(
   "set_hazard_one_set 41"
   "snoop_rows 51"
   "hit_under_miss 61"
+  "parked_chain_order 71"
+  "sweep_lost_lines 81"
 )
 
 passed=0

@@ -203,6 +203,7 @@ module tb_iny_tag;
 
   // MAINTENANCE AND CONTROL
   int sweep_set[NumBanks];
+  line_addr_t swept_lost[$];  // lines reported by sweep_lost
   bit sweeping;
   csr_ctrl_t ctrl;
   bit link_active;
@@ -524,6 +525,7 @@ module tb_iny_tag;
         rt.go_received[cqid[7:0]] = rts[b][i].busy && rts[b][i].go;
       end
     end
+    rt.orphaned = '0;
 
     // write trackers; a free tracker shows the flags of an unissued DirtyEvict
     for (int b = 0; b < NumBanks; b++) begin
@@ -547,6 +549,7 @@ module tb_iny_tag;
         wt.data_left[i] = 1'b0;
       end
     end
+    wt.orphaned = '0;
     wt.alloc_gnt = '0;
     if (wt_gnt_bank >= 0) wt.alloc_gnt[wt_gnt_bank] = 1'b1;
     wt.alloc_idx = wr_trk_t'(wt_gnt_idx);
@@ -572,6 +575,7 @@ module tb_iny_tag;
     end
     maint.clf_busy = '0;
     maint.clf_retiring = '0;
+    maint.clf_orphaned = '0;
     maint.clf_free_valid = '0;
     maint.clf_free_idx = '0;
     maint.cache_flushed_pending = 1'b0;
@@ -1657,6 +1661,11 @@ module tb_iny_tag;
       end
       if (maint.op_ready[b] && !maint.op_valid[b]) err($sformatf("bank %0d: maintenance ready without valid", b));
       if (maint.op_valid[b] && maint.op_ready[b]) sweep_set[b]++;
+      if (maint.sweep_lost[b]) begin
+        if (bank_of(maint.sweep_lost_line[b]) != bank_t'(b))
+          err($sformatf("bank %0d: sweep lost line %s of another bank", b, hex(maint.sweep_lost_line[b])));
+        swept_lost.push_back(maint.sweep_lost_line[b]);
+      end
     end
 
     // events and decisions
@@ -1792,8 +1801,9 @@ module tb_iny_tag;
       end
     end
 
+    // As in the maintenance unit, the link comes up only once every bank reports its trackers and sweep idle.
     if (sweeping && sweep_set[0] >= SetsPerBank && sweep_set[1] >= SetsPerBank && sweep_set[2] >= SetsPerBank &&
-        sweep_set[3] >= SetsPerBank) begin
+        sweep_set[3] >= SetsPerBank && maint.trackers_idle == '1) begin
       sweeping = 1'b0;
       link_active = 1'b1;
     end

@@ -367,6 +367,116 @@
     go_override.delete(x);
   endtask
 
+  // THREE OPS PARKED ON ONE LINE
+  // Line X misses and its fill is held. B (read) parks on the read tracker, C (ownership write) parks behind
+  // B and D (read) behind C. B takes replay entry 1 and C entry 0, because a parked read of line Y holds
+  // entry 0 while B parks and leaves before C arrives. An older entry with the higher index catches a CAM
+  // tail left on B: D would then chain behind B and could leave ahead of C. B, C and D must all wait for
+  // the fill and then decide in arrival order.
+  task automatic test_parked_chain_order();
+    int b = 2;
+    line_addr_t x = line_of(bank_t'(b), set_t'(30), tag_t'('h510));
+    line_addr_t y = line_of(bank_t'(b), set_t'(31), tag_t'('h511));
+    int ay;
+    int by;
+    int ax;
+    int ids[3];
+
+    hold_line[x] = 1'b1;
+    hold_line[y] = 1'b1;
+    go_override[x] = GO_E;
+    ay = push_op(0, LOP_READ, y, 1'b0, 0);
+    wait_decided(ay, 200);
+    by = push_op(1, LOP_READ, y, 1'b0, 0);
+    tick(20);
+    ax = push_op(0, LOP_READ, x, 1'b0, 0);
+    wait_decided(ax, 200);
+    ids[0] = push_op(1, LOP_READ, x, 1'b0, 0);
+    tick(20);
+    if (ops[by].decided || ops[ids[0]].decided) err("parked chain: a read decided while its fill was held");
+
+    release_line(y, 2, 4);
+    wait_decided(by, 500);
+    ids[1] = push_op(2, LOP_WR_OWN, x, 1'b1, 0);
+    tick(20);
+    ids[2] = push_op(3, LOP_READ, x, 1'b0, 0);
+    tick(40);
+    foreach (ids[i]) begin
+      if (ops[ids[i]].decided) err($sformatf("parked chain: op %0d of line X decided while its fill was held", i));
+    end
+
+    release_line(x, 2, 4);
+    foreach (ids[i]) wait_decided(ids[i], 1000);
+    for (int i = 1; i < 3; i++) begin
+      if (ops[ids[i]].decided && ops[ids[i-1]].decided && ops[ids[i]].decide_cycle <= ops[ids[i-1]].decide_cycle)
+        err($sformatf("parked chain: op %0d decided at %0d, not after op %0d at %0d", i, ops[ids[i]].decide_cycle,
+                      i - 1, ops[ids[i-1]].decide_cycle));
+    end
+    if (ops[ids[2]].decided && state_of(x) != LINE_M)
+      err($sformatf("parked chain: line left in %s after GO-E and a full ownership write", state_of(x).name()));
+    go_override.delete(x);
+  endtask
+
+  // SWEEP LOSSES
+  // M, E and S lines in three sets of bank 1 (one set with three M lines) and one M line in bank 2, then a
+  // link-down sweep run the way the maintenance unit runs it. Every M line must be reported exactly once
+  // with its line address, and no clean line. Afterwards every line must miss.
+  task automatic test_sweep_lost_lines();
+    line_addr_t lines[$];
+    line_state_e states[$];
+    line_addr_t expected[$];
+    int ids[$];
+    int start;
+    for (int i = 0; i < 3; i++) begin
+      lines.push_back(line_of(bank_t'(1), set_t'(40), tag_t'('h600 + i)));
+      states.push_back(LINE_M);
+    end
+    lines.push_back(line_of(bank_t'(1), set_t'(40), tag_t'('h603)));
+    states.push_back(LINE_E);
+    lines.push_back(line_of(bank_t'(1), set_t'(41), tag_t'('h604)));
+    states.push_back(LINE_M);
+    lines.push_back(line_of(bank_t'(1), set_t'(41), tag_t'('h605)));
+    states.push_back(LINE_S);
+    lines.push_back(line_of(bank_t'(1), set_t'(42), tag_t'('h606)));
+    states.push_back(LINE_E);
+    lines.push_back(line_of(bank_t'(2), set_t'(42), tag_t'('h607)));
+    states.push_back(LINE_M);
+    establish(lines, states);
+    wait_quiet(2000, "sweep setup");
+    foreach (lines[i]) if (states[i] == LINE_M) expected.push_back(lines[i]);
+
+    swept_lost.delete();
+    link_active = 1'b0;
+    for (int b = 0; b < NumBanks; b++) sweep_set[b] = 0;
+    sweeping = 1'b1;
+    start = cycle;
+    while (sweeping && cycle - start < 6000) tick(1);
+    if (sweeping) err("sweep: did not end");
+    tick(4);
+
+    if (swept_lost.size() != expected.size())
+      err($sformatf("sweep: %0d lines reported lost, %0d M lines were cached", swept_lost.size(), expected.size()));
+    foreach (expected[i]) begin
+      int seen = 0;
+      foreach (swept_lost[k]) if (swept_lost[k] == expected[i]) seen++;
+      if (seen != 1) err($sformatf("sweep: M line %s reported %0d times", hex(expected[i]), seen));
+    end
+
+    // the sweep left every set empty
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int s = 0; s < SetsPerBank; s++) begin
+        for (int w = 0; w < NumWays; w++) cache_state[b][s][w] = LINE_I;
+      end
+    end
+    foreach (lines[i]) ids.push_back(push_op(i % NumPorts, LOP_READ, lines[i], 1'b0, 0));
+    foreach (ids[i]) wait_decided(ids[i], 1000);
+    foreach (ids[i]) begin
+      if (ops[ids[i]].decided && rt_busy_line(int'(bank_of(lines[i])), lines[i]) < 0 && state_of(lines[i]) == LINE_I)
+        err($sformatf("sweep: read of %s after the sweep neither missed nor filled", hex(lines[i])));
+    end
+    wait_quiet(4000, "sweep drain");
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -383,6 +493,8 @@
       "set_hazard_one_set": test_set_hazard_one_set();
       "snoop_rows": test_snoop_rows();
       "hit_under_miss": test_hit_under_miss();
+      "parked_chain_order": test_parked_chain_order();
+      "sweep_lost_lines": test_sweep_lost_lines();
       default: begin
         err($sformatf("unknown test %s", test_name));
         report();
