@@ -4,7 +4,8 @@ module iny_data_chk
 #(
     parameter int unsigned OutDepth   = 4,
     parameter int unsigned OutCountW  = 3,
-    parameter int unsigned ArrayAddrW = 12
+    parameter int unsigned ArrayAddrW = 12,
+    parameter int unsigned ArrayW     = 576
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -28,7 +29,12 @@ module iny_data_chk
     input logic                  out_snp_valid,
     input logic                  out_pop,
     input logic                  ecc_corrected,
-    input logic                  ecc_error
+    input logic                  ecc_error,
+    input logic                  inject,
+    input logic                  inject_ready,
+    input logic                  write_inject,
+    input logic [    ArrayW-1:0] write_word,
+    input logic [    ArrayW-1:0] array_wdata
 );
 
   localparam int unsigned QueueCountW = $clog2(DataQueueDepth + 1);
@@ -70,7 +76,9 @@ module iny_data_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_reserved <= OutCountW'(OutDepth));
 
   a_out_one_destination :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({out_port_valid, out_wt_valid, out_snp_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {out_port_valid, out_wt_valid, out_snp_valid}
+  ));
 
   a_out_pop_needs_line :
   assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> (out_port_valid || out_wt_valid || out_snp_valid));
@@ -79,12 +87,31 @@ module iny_data_chk
   a_ecc_one_class :
   assert property (@(posedge clk) disable iff (!rst_n) !(ecc_corrected && ecc_error));
 
+  // ECC INJECTION
+  a_inject_on_line_write :
+  assert property (@(posedge clk) disable iff (!rst_n) inject |-> inject_ready);
+
+  a_inject_reaches_write :
+  assert property (@(posedge clk) disable iff (!rst_n) inject |=> write_valid && write_inject);
+
+  a_inject_only_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) write_inject |-> $past(inject));
+
+  a_write_clean_unless_injected :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_valid && !write_inject) |-> (array_wdata == write_word));
+
+  a_inject_two_bits_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) write_inject |-> ($countones(
+      array_wdata ^ write_word
+  ) <= 2));
+
 endmodule
 
 bind iny_data_bank iny_data_chk #(
     .OutDepth  (OutDepth),
     .OutCountW (OutCountW),
-    .ArrayAddrW(ArrayAddrW)
+    .ArrayAddrW(ArrayAddrW),
+    .ArrayW    (ArrayW)
 ) u_data_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -108,5 +135,10 @@ bind iny_data_bank iny_data_chk #(
     .out_snp_valid (out_snp_valid),
     .out_pop       (out_pop),
     .ecc_corrected (ecc_corrected),
-    .ecc_error     (ecc_error)
+    .ecc_error     (ecc_error),
+    .inject        (inject),
+    .inject_ready  (inject_ready),
+    .write_inject  (write_inject),
+    .write_word    (write_word),
+    .array_wdata   (array_wdata)
 );

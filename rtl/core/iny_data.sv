@@ -10,38 +10,44 @@ module iny_data
           iny_fill_if.databank    fill,
           iny_linebuf_if.databank wtbuf,
           iny_linebuf_if.databank snpbuf,
+          iny_csr_if.unit         csr,
           iny_event_if.databank   events
 );
 
   localparam int unsigned IdxW = RobW;
   localparam int unsigned ErrCountW = 4;  // pending uncorrectable events per bank
+  localparam int unsigned ArrayAddrW = SetW + WayW;
 
   if (WrTrkW > IdxW || SnpTrkW > IdxW) begin : g_bad_idx
     $error("iny_data carries tracker indices in a reorder-slot field");
   end
 
   // BANK SIGNALS
-  logic       [NumBanks-1:0] bank_wbuf_req;
-  port_t                     bank_wbuf_port     [NumBanks];
-  wbuf_idx_t                 bank_wbuf_idx      [NumBanks];
-  logic       [NumBanks-1:0] bank_wbuf_gnt;
-  logic       [NumBanks-1:0] bank_free_req;
-  port_t                     bank_free_port     [NumBanks];
-  wbuf_idx_t                 bank_free_idx      [NumBanks];
-  logic       [NumBanks-1:0] bank_free_gnt;
-  logic       [NumBanks-1:0] bank_port_valid;
-  logic       [NumBanks-1:0] bank_wt_valid;
-  logic       [NumBanks-1:0] bank_snp_valid;
-  port_t                     bank_out_port      [NumBanks];
-  logic       [    IdxW-1:0] bank_out_idx       [NumBanks];
-  line_data_t                bank_out_data      [NumBanks];
-  line_strb_t                bank_out_byte_en   [NumBanks];
-  logic       [NumBanks-1:0] bank_out_error;
-  logic       [NumBanks-1:0] bank_out_poison;
-  logic       [NumBanks-1:0] bank_out_pop;
-  logic       [NumBanks-1:0] bank_ecc_corrected;
-  logic       [NumBanks-1:0] bank_ecc_error;
-  line_addr_t                bank_ecc_line      [NumBanks];
+  logic       [      NumBanks-1:0] bank_wbuf_req;
+  port_t                           bank_wbuf_port     [NumBanks];
+  wbuf_idx_t                       bank_wbuf_idx      [NumBanks];
+  logic       [      NumBanks-1:0] bank_wbuf_gnt;
+  logic       [      NumBanks-1:0] bank_free_req;
+  port_t                           bank_free_port     [NumBanks];
+  wbuf_idx_t                       bank_free_idx      [NumBanks];
+  logic       [      NumBanks-1:0] bank_free_gnt;
+  logic       [      NumBanks-1:0] bank_port_valid;
+  logic       [      NumBanks-1:0] bank_wt_valid;
+  logic       [      NumBanks-1:0] bank_snp_valid;
+  port_t                           bank_out_port      [NumBanks];
+  logic       [          IdxW-1:0] bank_out_idx       [NumBanks];
+  line_data_t                      bank_out_data      [NumBanks];
+  line_strb_t                      bank_out_byte_en   [NumBanks];
+  logic       [      NumBanks-1:0] bank_out_error;
+  logic       [      NumBanks-1:0] bank_out_poison;
+  logic       [      NumBanks-1:0] bank_out_pop;
+  logic       [      NumBanks-1:0] bank_ecc_corrected;
+  logic       [      NumBanks-1:0] bank_ecc_error;
+  line_addr_t                      bank_ecc_line      [NumBanks];
+  logic       [      NumBanks-1:0] bank_inject_ready;
+  logic       [    ArrayAddrW-1:0] bank_inject_addr   [NumBanks];
+  logic       [      NumBanks-1:0] inject_grant;
+  logic       [StoredLineBits-1:0] inject_flip;
 
   // BANKS
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -78,7 +84,11 @@ module iny_data
         .out_pop       (bank_out_pop[bank]),
         .ecc_corrected (bank_ecc_corrected[bank]),
         .ecc_error     (bank_ecc_error[bank]),
-        .ecc_line      (bank_ecc_line[bank])
+        .ecc_line      (bank_ecc_line[bank]),
+        .inject_ready  (bank_inject_ready[bank]),
+        .inject_addr   (bank_inject_addr[bank]),
+        .inject        (inject_grant[bank]),
+        .inject_flip   (inject_flip)
     );
   end
 
@@ -342,8 +352,65 @@ module iny_data
     end
   end
 
+  // ECC INJECTION
+  // The CSR fields are registered before use, so the flip mask and the location compare start
+  // from flops. After an injection the arming is spent until ARM is seen low, whatever the
+  // latency of the clear in the register block.
+  logic                       inject_arm;
+  logic                       inject_match_location;
+  bank_t                      inject_bank;
+  logic  [    ArrayAddrW-1:0] inject_location;
+  logic  [StoredLineBits-1:0] next_flip;
+  logic                       inject_spent;
+  logic                       inject_armed;
+  logic  [      NumBanks-1:0] inject_match;
+  logic  [      NumBanks-1:0] ecc_injected;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < StoredLineBits; bit_index++) begin
+      next_flip[bit_index] = (csr.ctrl.ecc_inject.bit_a == StoredBitW'(bit_index)) ||
+          (csr.ctrl.ecc_inject.two_bits && (csr.ctrl.ecc_inject.bit_b == StoredBitW'(bit_index)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_arm            <= 1'b0;
+      inject_match_location <= 1'b0;
+      inject_spent          <= 1'b0;
+      ecc_injected          <= '0;
+    end else begin
+      inject_arm            <= csr.ctrl.ecc_inject.arm;
+      inject_match_location <= csr.ctrl.ecc_inject.match_location;
+      ecc_injected          <= inject_grant;
+      if (inject_grant != '0) begin
+        inject_spent <= 1'b1;
+      end else if (!inject_arm) begin
+        inject_spent <= 1'b0;
+      end
+    end
+  end
+
+  // Hold the mask through the granted write, which reaches the array a cycle later.
+  always_ff @(posedge clk) begin
+    inject_bank     <= csr.ctrl.ecc_inject.bank;
+    inject_location <= {csr.ctrl.ecc_inject.set, csr.ctrl.ecc_inject.way};
+    if (inject_grant == '0) inject_flip <= next_flip;
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_inject
+    logic at_location;
+
+    assign at_location = (inject_bank == bank_t'(bank)) && (bank_inject_addr[bank] == inject_location);
+    assign inject_match[bank] = bank_inject_ready[bank] && (!inject_match_location || at_location);
+  end
+
+  // Lowest matching bank takes the arming.
+  assign inject_armed = inject_arm && !inject_spent;
+  assign inject_grant = inject_armed ? (inject_match & (~inject_match + NumBanks'(1))) : '0;
+
   assign events.ecc_corrected = ecc_corrected;
-  assign events.ecc_injected = '0;
+  assign events.ecc_injected = ecc_injected;
   assign events.err_valid[ErrSrcData] = err_valid;
   assign events.err[ErrSrcData] = err_event;
 

@@ -46,7 +46,13 @@ module iny_data_bank
     // ECC events
     output logic       ecc_corrected,
     output logic       ecc_error,
-    output line_addr_t ecc_line
+    output line_addr_t ecc_line,
+
+    // ECC injection, offered at the merge stage and applied at the array write
+    output logic                        inject_ready,
+    output logic [       SetW+WayW-1:0] inject_addr,
+    input  logic                        inject,
+    input  logic [LineBits+EccBits-1:0] inject_flip
 );
 
   localparam int unsigned WordsPerLine = LineBits / 64;
@@ -92,6 +98,10 @@ module iny_data_bank
   // The pipeline has no back-pressure after issue, so the fetches must land in the merge stage.
   if (WbufReadLatency != 2 || FillReadLatency != 2) begin : g_bad_latency
     $error("iny_data_bank expects WbufReadLatency and FillReadLatency of 2");
+  end
+
+  if (ArrayW != StoredLineBits) begin : g_bad_stored_width
+    $error("iny_data_bank expects the injection bit numbering to cover the stored line");
   end
 
   // OP QUEUE
@@ -213,6 +223,7 @@ module iny_data_bank
 
   // DATA ARRAY
   logic [ArrayW-1:0] array_rdata;
+  logic [ArrayW-1:0] array_wdata;
 
   iny_sram_1p #(
       .Depth(ArrayDepth),
@@ -222,7 +233,7 @@ module iny_data_bank
       .ce   (array_read || write_valid),
       .we   (write_valid),
       .addr (write_valid ? write_addr : head_ctl.addr),
-      .wdata(write_word),
+      .wdata(array_wdata),
       .rdata(array_rdata)
   );
 
@@ -328,9 +339,26 @@ module iny_data_bank
     end
   end
 
+  // The flip is applied behind the write register to keep it off the encoder path. The mask
+  // is held by iny_data for the cycle after the grant.
+  logic write_inject;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_inject <= 1'b0;
+    end else begin
+      write_inject <= inject;
+    end
+  end
+
+  assign inject_ready = merge_valid && merge_ctl.writes_array;
+  assign inject_addr = merge_ctl.addr;
+  assign array_wdata = write_inject ? (write_word ^ inject_flip) : write_word;
+
   // ECC EVENTS
-  assign ecc_corrected = merge_valid && merge_ctl.reads_array && merge_single && !merge_double;
-  assign ecc_error = merge_valid && merge_ctl.reads_array && merge_double;
+  // A line stored poisoned counts in neither class, even when a word of it also shows an error.
+  assign ecc_corrected = merge_valid && merge_ctl.reads_array && merge_single && !merge_double && !merge_stored_poison;
+  assign ecc_error = merge_valid && merge_ctl.reads_array && merge_double && !merge_stored_poison;
   assign ecc_line = merge_ctl.line;
 
   // OUTPUT QUEUE
