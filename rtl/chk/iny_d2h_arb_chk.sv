@@ -38,6 +38,8 @@ module iny_d2h_arb_chk
 );
 
   // LINK-SIDE CREDIT COUNT
+  // In the first inactive cycle a staged message is dropped with the credit it took, so the
+  // counts agree again from the next cycle.
   // Credits the receiver has granted and not yet used by a transfer.
   logic [CreditW:0] req_granted;
   logic [CreditW:0] rsp_granted;
@@ -74,15 +76,15 @@ module iny_d2h_arb_chk
   end
 
   a_req_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || (link_active_q && !link_active))
       (CreditW + 1)'(req_credits) + (CreditW + 1)'(d2h_req0_valid) + (CreditW + 1)'(d2h_req1_valid) == req_granted);
 
   a_rsp_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || (link_active_q && !link_active))
       (CreditW + 1)'(rsp_credits) + (CreditW + 1)'(d2h_rsp_valid) == rsp_granted);
 
   a_data_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || (link_active_q && !link_active))
       (CreditW + 1)'(data_credits) + (CreditW + 1)'(d2h_data_valid) == data_granted);
 
   a_credit_no_wrap :
@@ -93,7 +95,7 @@ module iny_d2h_arb_chk
   // OUTPUT HANDSHAKES
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n) d2h_req0_valid && !d2h_req_ready && link_active |=>
-      d2h_req0_valid && $stable(
+      !link_active || d2h_req0_valid && $stable(
       d2h_req1_valid
   ) && $stable(
       req0
@@ -106,18 +108,18 @@ module iny_d2h_arb_chk
 
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n) d2h_rsp_valid && !d2h_rsp_ready && link_active |=>
-      d2h_rsp_valid && $stable(
+      !link_active || d2h_rsp_valid && $stable(
       rsp
   ));
 
   a_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n) d2h_data_valid && !d2h_data_ready && link_active |=>
-      d2h_data_valid && $stable(
+      !link_active || d2h_data_valid && $stable(
       data
   ));
 
   a_quiet_while_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n) !link_active |=>
+  assert property (@(posedge clk) disable iff (!rst_n) !link_active |->
       !d2h_req0_valid && !d2h_rsp_valid && !d2h_data_valid);
 
   // SOURCE HANDSHAKES

@@ -141,11 +141,12 @@ module iny_d2h_arb
     if (req_take1) req1 <= req_second_msg;
   end
 
-  assign d2h_req0_valid  = req0_valid;
+  // Recovery drops a staged message in its first cycle, so the valids are masked by the link state.
+  assign d2h_req0_valid  = req0_valid && link_active;
   assign d2h_req0_opcode = req0.opcode;
   assign d2h_req0_cqid   = req0.cqid;
   assign d2h_req0_addr   = req0.line;
-  assign d2h_req1_valid  = req1_valid;
+  assign d2h_req1_valid  = req1_valid && link_active;
   assign d2h_req1_opcode = req1.opcode;
   assign d2h_req1_cqid   = req1.cqid;
   assign d2h_req1_addr   = req1.line;
@@ -183,7 +184,7 @@ module iny_d2h_arb
     if (rsp_take) rsp <= d2h.rsp;
   end
 
-  assign d2h_rsp_valid  = rsp_valid;
+  assign d2h_rsp_valid  = rsp_valid && link_active;
   assign d2h_rsp_opcode = rsp.opcode;
   assign d2h_rsp_uqid   = rsp.uqid;
 
@@ -248,7 +249,7 @@ module iny_d2h_arb
     end
   end
 
-  assign d2h_data_valid = data_valid;
+  assign d2h_data_valid = data_valid && link_active;
   assign d2h_data_uqid = data.uqid;
   assign d2h_data_data = data.data;
   assign d2h_data_byte_en = data.byte_en;
