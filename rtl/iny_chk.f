@@ -1,11 +1,15 @@
 rtl/chk/iny_axi_in_chk.sv
 rtl/chk/iny_d2h_arb_chk.sv
 rtl/chk/iny_data_chk.sv
+rtl/chk/iny_data_inject_chk.sv
 rtl/chk/iny_fifo_chk.sv
 rtl/chk/iny_h2d_in_chk.sv
 rtl/chk/iny_maint_chk.sv
 rtl/chk/iny_mshr_chk.sv
+rtl/chk/iny_mshr_tick_chk.sv
 rtl/chk/iny_ord_chk.sv
+rtl/chk/iny_rt_install_chk.sv
 rtl/chk/iny_snp_chk.sv
 rtl/chk/iny_tag_chk.sv
 rtl/chk/iny_wb_chk.sv
+rtl/chk/iny_perf_mon.sv

@@ -21,6 +21,7 @@ rtl/mem/iny_sram_1p.sv
 rtl/mem/iny_rf_1r1w.sv
 rtl/lib/iny_fifo.sv
 rtl/lib/iny_rr_arb.sv
+rtl/lib/iny_err_merge.sv
 rtl/core/iny_tag_pkg.sv
 rtl/core/iny_axi_burst.sv
 rtl/core/iny_axi_burst_lines.sv
@@ -41,6 +42,9 @@ rtl/core/iny_secded_dec.sv
 rtl/core/iny_secded_enc.sv
 rtl/core/iny_snp.sv
 rtl/core/iny_tag.sv
+rtl/core/iny_tag_arb.sv
+rtl/core/iny_tag_sweep.sv
+rtl/core/iny_tag_lookup.sv
 rtl/core/iny_tag_bank.sv
 rtl/core/iny_tag_compare.sv
 rtl/core/iny_tag_decide.sv

@@ -213,6 +213,8 @@ module iny_dcoh
   iny_csr_if csr ();
   iny_event_if events ();
 
+  logic [NumPorts-1:0] wr_weak_orphaned;
+
   // AXI PORT 0
   iny_axi_in #(
       .Port(0)
@@ -395,11 +397,12 @@ module iny_dcoh
 
   // ORDERING
   iny_ord u_ord (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .ord  (ord),
-      .cmpl (completion),
-      .csr  (csr)
+      .ord(ord),
+      .cmpl(completion),
+      .csr(csr),
+      .wr_weak_orphaned(wr_weak_orphaned)
   );
 
   // BANK PIPELINES
@@ -427,6 +430,7 @@ module iny_dcoh
       .fill(fill),
       .wtbuf(wtbuf),
       .snpbuf(snpbuf),
+      .csr(csr),
       .events(events)
   );
 
@@ -452,7 +456,8 @@ module iny_dcoh
       .d2h(d2h),
       .cmpl(completion),
       .csr(csr),
-      .events(events)
+      .events(events),
+      .weak_orphaned(wr_weak_orphaned)
   );
 
   // SNOOPS
@@ -542,6 +547,8 @@ module iny_dcoh
       .d2h(d2h),
       .cmpl(completion),
       .events(events),
+      .rd_orphaned(rt.orphaned),
+      .wr_orphaned(wt.orphaned),
       .link_up(link_up),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
