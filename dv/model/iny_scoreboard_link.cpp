@@ -673,6 +673,8 @@ void ScoreboardCore::pull_data(uint32_t uqid, Pull &pull, const D2hData &message
               which + ", " + diff_line(match.expected, data, kAllBytes));
       }
     }
+    // Poisoned data is unspecified, so the host's copy becomes the line's value from here.
+    if (message.poison) values_.barrier(line, data, cycle);
     host_write(line, data, kAllBytes);
     return;
   }
@@ -757,6 +759,7 @@ void ScoreboardCore::snoop_data(uint32_t uqid, Snoop &snoop, const D2hData &mess
             diff_line(match.expected, data, kAllBytes));
     }
   }
+  if (message.poison && !message.bogus) values_.barrier(line, data, cycle);
   if (!message.bogus) host_write(line, data, kAllBytes);
 }
 

@@ -6,6 +6,7 @@ namespace {
 
 constexpr uint64_t kTraceCycles = 1500;    // pin trace after an edge, with --verbose
 constexpr uint64_t kSweepMost = 1024;
+constexpr uint64_t kSweepLostMost = 4096;  // one cycle per M line of a bank, after a link-down
 constexpr uint64_t kAbortMost = 64;        // steps 1 and 2 ahead of the sweep
 constexpr uint64_t kReqDepth = 64, kRspDepth = 8, kDataDepth = 8;
 
@@ -103,7 +104,7 @@ void Bench::check_link_timing(uint64_t c) {
   if (recovering_ && c >= recovery_start_) {
     if (!ports_open_at_ && axi_ready) {
       ports_open_at_ = c;
-      if (c - recovery_start_ > kSweepMost + kAbortMost) fail("the AXI ports opened too long after recovery started");
+      if (c - recovery_start_ > sweep_most_ + kAbortMost) fail("the AXI ports opened too long after recovery started");
       if (edge_pending_ && !active_at_) active_at_ = c;
     }
     if (!active_at_ || c < active_at_) {
@@ -206,6 +207,7 @@ void Bench::set_reset(bool asserted) {
   } else {
     recovery_start_ = c;
     recovering_ = true;
+    sweep_most_ = kSweepMost;
     scoreboard.reset_released(c);
   }
   drive_all();
@@ -230,6 +232,7 @@ void Bench::set_link(bool up) {
     if (active) {
       recovery_start_ = c + 1;
       recovering_ = true;
+      sweep_most_ = kSweepMost + kSweepLostMost;
       expect_active_ = edge_pending_ = false;
       credit_from_fall_ = true;
       ports_open_at_ = active_at_ = 0;
@@ -397,6 +400,7 @@ void Bench::check_csrs(bool after_recovery) {
   const uint32_t snoops = read_csr(INY_REG_PERF_SNOOPS, &ok);
   const uint32_t pulls = read_csr(INY_REG_PERF_PULLS, &ok);
   const uint32_t irq_status = read_csr(INY_REG_IRQ_STATUS, &ok);
+  const uint32_t irq_enable = read_csr(INY_REG_IRQ_ENABLE, &ok);
   if (!ok) return;
   run(2);
 
@@ -420,9 +424,10 @@ void Bench::check_csrs(bool after_recovery) {
   if (irq_status != expect_status)
     errors().fail(cycle(), "csr", "IRQ_STATUS is 0x%03x, error counts give 0x%03x", irq_status,
                   expect_status);
-  if (dut.top().irq != ((irq_status & INY_IRQ_MASK) != 0))
-    errors().fail(cycle(), "csr", "irq is %d with IRQ_STATUS 0x%03x and every class enabled",
-                  dut.top().irq, irq_status);
+  // A block reset clears IRQ_ENABLE, so irq follows the enable read back, not the one programmed.
+  if (dut.top().irq != ((irq_status & irq_enable) != 0))
+    errors().fail(cycle(), "csr", "irq is %d with IRQ_STATUS 0x%03x and IRQ_ENABLE 0x%03x", dut.top().irq,
+                  irq_status, irq_enable);
   if (hits + misses != lookups)
     errors().fail(cycle(), "csr", "PERF_HITS %u plus PERF_MISSES %u is not PERF_LOOKUPS %u", hits,
                   misses, lookups);

@@ -80,6 +80,7 @@ class Bench {
   uint64_t quiet_since_ = 0;
   uint64_t reset_since_ = 0;
   uint64_t recovery_start_ = 0;
+  uint64_t sweep_most_ = 1024;
 
   // link activation as the block must see it
   bool recovering_ = false;         // from recovery start until activation

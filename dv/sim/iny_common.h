@@ -56,6 +56,7 @@ struct SimOptions {
   int ports = 0;                 // zero takes the scenario default
   bool measure_bw = false;
   uint64_t watchdog = 20000;
+  int64_t timeout_tick = -1;     // TIMEOUT_TICK, negative takes the scenario setting
   int verbose = 0;
   int log_limit = 20;
 };

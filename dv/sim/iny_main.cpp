@@ -9,8 +9,8 @@ void usage() {
   printf(
       "usage: iny_sim --scenario NAME [--seed N] [--host-lat-ns X] [--host-wr-lat-ns X]\n"
       "               [--snoop-rate F] [--cycles N] [--ports N] [--measure bw]\n"
-      "               [--watchdog N] [--verbose N] [--h2d-fault ACTION:CLASS[:cqid=N][:count=N][:delay=N]]\n"
-      "               [+verilator+rand+reset+2]\n"
+      "               [--timeout-tick N] [--watchdog N] [--verbose N]\n"
+      "               [--h2d-fault ACTION:CLASS[:cqid=N][:count=N][:delay=N]] [+verilator+rand+reset+2]\n"
       "  --h2d-fault drops (drop), delays (delay) or duplicates (dup) H2D messages of one class: an H2D Rsp\n"
       "  opcode, GO-I to GO-Err for one GO state, or Data. count=-1 catches every one. May be repeated.\n");
   list_scenarios(stdout);
@@ -54,6 +54,8 @@ int main(int argc, char **argv) {
         return 2;
       }
       options.measure_bw = true;
+    } else if (!strcmp(arg, "--timeout-tick")) {
+      options.timeout_tick = strtoll(need(), nullptr, 0);
     } else if (!strcmp(arg, "--watchdog")) {
       options.watchdog = strtoull(need(), nullptr, 0);
     } else if (!strcmp(arg, "--h2d-fault")) {
@@ -83,6 +85,10 @@ int main(int argc, char **argv) {
   }
   if (options.snoop_rate > 1.0) {
     fprintf(stderr, "iny_sim: --snoop-rate is a chance per cycle, 0 to 1\n");
+    return 2;
+  }
+  if (options.timeout_tick > 0xffffff) {
+    fprintf(stderr, "iny_sim: --timeout-tick is at most 0xffffff\n");
     return 2;
   }
   g_trace = options.verbose >= 2;

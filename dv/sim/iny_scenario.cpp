@@ -8,6 +8,7 @@
 
 #include "iny_directed.h"
 #include "iny_err_directed.h"
+#include "iny_mutant_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -676,6 +677,10 @@ const std::vector<Scenario> &scenarios() {
        0.0, nullptr, setup_directed_only, directed(body_reset_first_access)},
       {"hit_under_miss_id", "hits on some IDs of a port while a miss on another ID is held", 0, 0.0, nullptr,
        setup_directed_only, directed(body_hit_under_miss_id)},
+      {"long_incr_write", "INCR writes of up to 256 beats across several 1 KiB boundaries, then read-back", 0, 0.0,
+       nullptr, setup_directed_only, directed(body_long_incr_write)},
+      {"victim_beside_pending", "a miss in a set whose way 0 waits for a held fill and ways 1 to 15 are valid", 0,
+       0.0, nullptr, setup_directed_only, directed(body_victim_beside_pending)},
   };
   return table;
 }
@@ -773,6 +778,7 @@ int run_scenario(const SimOptions &options, int argc, char **argv) {
               options.snoop_rate >= 0 ? options.snoop_rate : scenario->snoop_rate, false, 0.0, false};
   CsrSettings csr;
   if (scenario->configure) scenario->configure(ctx, csr);
+  if (options.timeout_tick >= 0) csr.timeout_tick = static_cast<uint32_t>(options.timeout_tick);
 
   Bench b(options, csr, argc, argv);
   host_latency(ctx, b);
