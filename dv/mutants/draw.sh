@@ -19,7 +19,7 @@ trap 'rm -rf "$work"' EXIT
 if [ ! -f "$table" ]; then
   {
     echo "# Deliberate test bugs. Each row is applied to a copy of rtl/ under obj/mutants, never to the design."
-    printf 'id\tfile\tline\told\tnew\tclass\ttest\tstatus\torigin\n'
+    printf 'id\tfile\tline\told\tnew\tclass\ttest\twaiver\torigin\n'
   } > "$table"
 fi
 
