@@ -21,7 +21,13 @@ test: obj/iny_sim
 rumur model:
 	model/run_models.sh
 
-coverage formal mutants synth pnr:
+synth:
+	scripts/synth.sh
+
+mutants:
+	scripts/mutants.sh
+
+coverage formal pnr:
 	@echo "make $@: not built yet in this release; see the known issues in README.md"
 	@exit 1
 

@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# make synth: ASAP7 synthesis of the full build with the OpenROAD flow, then OpenSTA at the slow corner.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+repo=$(pwd)
+
+for tool in yosys sta openroad; do
+  command -v "$tool" >/dev/null || { echo "synth: $tool not found"; exit 1; }
+done
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "synth: FLOW_HOME not set to the OpenROAD flow"; exit 1; }
+
+work=${INY_SYNTH_WORK:-$repo/obj/synth}
+mkdir -p "$work"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)")
+
+"${flow[@]}" synth
+
+results=$work/results/asap7/iny_dcoh/base
+reports=$work/reports/asap7/iny_dcoh/base
+INY_LIB_FILES=$("${flow[@]}" --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+[ -n "$INY_LIB_FILES" ] || { echo "synth: slow-corner library list is empty"; exit 1; }
+export INY_LIB_FILES
+export INY_NETLIST=$results/1_2_yosys.v
+export INY_SDC=$repo/syn/iny_dcoh.sdc
+export INY_REPORT_DIR=$reports
+sta -no_init -exit syn/sta.tcl > "$reports/sta.log" 2>&1 || { tail -20 "$reports/sta.log"; echo "synth: OpenSTA failed"; exit 1; }
+
+python3 syn/report.py "$reports"
