@@ -100,6 +100,67 @@ two wrappers, ``iny_sram_1p`` (one port, no mask) and ``iny_rf_1r1w`` (one read 
 ``INY_ASAP7`` they tile the ASAP7 fakeram and fakeregfile macros; otherwise they are behavioral models that start
 with random contents and return random data for a read that the macro leaves undefined.
 
+AXI ports
+---------
+
+Each port splits bursts into line operations on two independent paths. The read path walks AR bursts in accept
+order, takes a reorder slot for every line and steers the line operation by bank. The write path merges W beats per
+line in the write buffer and hands each finished line, in AW and W order, to the fence and then to its bank.
+
+Line operation issue
+^^^^^^^^^^^^^^^^^^^^
+
+Every port has eight lane queues of four entries, a read and a write queue for each bank, and each queue head drives
+its own lane into the bank's S0. The bank arbitrates its eight lanes round robin. An op that its bank holds back
+(set hazard, no replay room, no write-tracker room, flush hold) therefore stops only the ops behind it in the same
+queue. A weak write waiting for a write tracker never stops a read, and a busy bank never stops another bank. A
+walker stalls only when the queue of its next op is full.
+
+Writes of one line always reach the same bank queue, so two writes of one ID to one line enter the pipeline in AW
+order. Nothing else is ordered between queues, which the interface allows.
+
+The ordered-ID fence sits at the head of the write path, ahead of the bank queues. An ordered write waits there
+while the ordering unit reports weak writes pending, while a weak op sits in a write queue of the port, or in the
+cycle after a weak op was taken (it is counted in ``weak_pending`` one cycle later). Writes behind a held write wait
+with it, and reads pass. When the ordering unit raises ``weak_orphaned`` for the port, the held write leaves the
+fence at once without entering a bank. Its write-buffer line is freed, and the ordering unit counts it as a failed
+line of its burst, which then returns SLVERR.
+
+The ordering unit counts at most one weak issue per port and cycle. Only the write queue that holds the port's weak
+token may offer a weak op, and the token passes between queues round robin when its op is taken. Other ops are not
+affected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - entries
+     - filled by
+     - drained by
+   * - read lane, per bank
+     - 4
+     - the AR line walker, with a reorder slot
+     - the bank's S0, lane ``2p``
+   * - write lane, per bank
+     - 4
+     - the fence, in AW and W order
+     - the bank's S0, lane ``2p + 1``
+
+Read return
+^^^^^^^^^^^
+
+R is returned in order per ID and interleaved between IDs at burst granularity. The 128 reorder slots are handed out
+from a free vector, lowest first, because slots come back in R order per ID. Each ID links its slots in AR order, and
+the slot of a burst's first line also holds the beat walk of that burst (start offset, length, size, burst type).
+
+An ID is ready when the first line of its oldest burst has arrived. A round-robin pick among ready IDs starts a
+burst, and the beat walker then returns that whole burst before it picks again. A later line of the burst that has not
+arrived yet holds R until it does. The ID whose burst has just ended is not a candidate in that cycle, so two bursts
+of one ID are separated by one idle cycle when no other ID is ready.
+
+A burst longer than the buffer cannot deadlock. The walker hands out slots in AR order, so every burst older than the
+one being walked has all its slots, and the burst being returned frees its own slots for its later lines.
+
 Bank pipeline
 -------------
 
@@ -107,10 +168,13 @@ Each bank takes one operation per cycle through four stages.
 
 S0, arbitration
   Snoops and installs are served round robin ahead of everything else, so each waits at most one cycle for the
-  other. Then come replays, maintenance operations, and the four ports round robin. An operation is not issued when
+  other. A snoop woken in the replay buffer takes the snoop turn ahead of a new snoop. A new snoop lets a waiting
+  install of its own line go first, because taken ahead of it the snoop would only park on that install. Then come replays of AXI
+  operations, recovery sweep sets that still hold M lines, maintenance operations, and the port lanes round robin
+  (a read and a write lane per port). An operation is not issued when
   its set matches an operation in S1, S2 or S3 (the set-hazard stall), and another source may go instead. The tag
   array is two one-port halves by set parity, and S0 issues no tag read to the half that S3 writes in that cycle.
-  Installs and maintenance invalidates do not read tags.
+  Installs do not read tags.
 
 S0 credits
   An operation is issued only with a data-queue credit in hand. Each bank queue has eight entries, and two are held
@@ -133,6 +197,14 @@ S3, decision
   tracker it matched. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
   from the match, and the operation replays at once.
 
+S3, orphaned trackers
+  An AXI operation whose lookup matches an orphaned read, write or CLFlush tracker completes at once with SLVERR
+  (a read returns zero data, a write frees its port buffer line) and never parks on that tracker. If an older
+  operation of the line is parked, the new one parks behind it first, so answers keep their order. An install
+  with the timeout flag answers its AXI operation the same way (an ownership write keeps its data in the port
+  buffer) and leaves the tag, the state and the tracker unchanged. The late GO then arrives as a normal install
+  with the orphan flag, which writes the GO state and the data but forwards and completes nothing.
+
 There is no bypass of the arrays. The set-hazard stall is what keeps the S1 read current.
 
 Replay buffer
@@ -140,13 +212,18 @@ Replay buffer
 
 Each bank has 16 replay entries. An AXI operation that cannot finish in S3 (same-line tracker, no tracker free, no
 write tracker granted, every way of the set in P) takes an entry. A parked operation waits on one tracker and wakes
-when that tracker retires. A newer operation to a line with parked operations parks behind them, found by the replay
+when that tracker retires. An AXI operation also wakes when its tracker is orphaned, and its replay then completes
+with SLVERR. A newer operation to a line with parked operations parks behind them, found by the replay
 CAM, and they wake in order. Operations that wait only for a write tracker may hold at most eight entries, so reads
 that need none keep moving. A replayed operation keeps its entry until it leaves S3.
 
 Snoops that wait for an install park in the same buffer, so two entries are kept for them. AXI operations are
 admitted only while the free entries outnumber the new AXI operations in S1 to S3 plus those two, so AXI operations
 hold at most 14 entries. A snoop is admitted while the free entries outnumber the new operations in flight.
+
+Woken snoops are picked ahead of woken AXI operations and enter S0 in the snoop turn, so a snoop that waited for an
+install never queues behind the AXI operations that the same retire woke. A snoop keeps waiting on an orphaned read
+tracker whose GO has arrived, because the late install still comes.
 
 Trackers and CQIDs
 ------------------
@@ -169,6 +246,19 @@ A CQID stays reserved from its request until its last H2D message or link recove
 reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. At most
 one write tracker is allocated per cycle across the four banks, granted in S2 and used in S3. Weak writes hold at
 most ``WEAK_WRITE_CAP`` write trackers so that evictions keep most of them.
+
+A retired read tracker can be allocated again before the data bank has read its fill entry for the install. Its new
+request then waits in the bank's request queue until that read has happened, so H2D Data for the new use can never
+overwrite a line that is still to be installed. The wait is a few cycles and only arises when the free list is
+nearly empty.
+
+One counter in ``iny_mshr`` divides the clock by ``TIMEOUT_TICK`` and pulses every read tracker. Each tracker keeps a
+3-bit age that is cleared at allocation and counts ticks while the tracker still waits for a GO or H2D Data. A
+tracker that holds every message it expects no longer ages, because it only waits for its install. On the eighth
+tick the tracker is orphaned: it sends one install with ``timeout`` set, which answers its AXI operation with SLVERR
+and leaves the tracker busy, and the TIMEOUT error is logged when that install is taken. The late messages then
+complete the tracker, and its normal install goes out with ``orphan`` set. An abort during recovery also frees an
+orphan, and answers the operation itself when the timeout install had not gone out yet.
 
 Flows
 -----
@@ -211,17 +301,27 @@ Flow control and deadlock
   write-tracker buffer at allocation and the snoop data entry with the snoop tracker. A bank output waits only on the
   return network, where each port, the write-tracker buffer and the snoop buffer take one line per cycle, banks in
   turn.
-- A snoop waits only on a read tracker whose GO has arrived. That tracker needs only H2D Data, which is always
-  consumed, and an install, which S0 serves within a cycle of any snoop.
+- A snoop waits only on a read tracker whose GO has arrived, or in S0 on an install of its line. That tracker needs
+  only H2D Data, which is always consumed, and an install, which S0 serves within a cycle of any snoop.
 - A write line operation enters a bank only with all its data in the port write buffer.
 
 Recovery
 --------
 
-Reset and link-down share one sequence in ``iny_maint``. The state array is swept to I. The AXI ports open when the
-sweep ends and answer SLVERR until the link is active. The link becomes active at the first rising edge of
-``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the block alone therefore
-needs the link to retrain. APB stays open whenever ``rst_n`` is high.
+Reset and link-down share one sequence in ``iny_maint``. The state array is swept to I, one set per sweep
+operation, and each sweep operation reads the tag row and state word of its set like any lookup. After a link-down
+a set loses one M line per pass. S3 clears the ways that are not M and the first M way, pulses ``sweep_lost`` with
+that line address one cycle later, and puts the set into a four-entry redo queue if M ways remain. S0 serves the redo
+queue ahead of new sweep operations, and takes a new one only while the queue has a free slot for every sweep
+operation in S1 to S3. The bank holds ``trackers_idle`` low until the queue is empty, so the ports open only after
+the last M line is cleared. The sweep after a reset reports nothing, because the array holds nothing valid.
+
+A clean array is swept at one set per cycle. Each M line costs one more pipeline pass, so a bank full of M lines takes
+about 4,100 cycles instead of 256.
+
+The AXI ports open when the sweep ends and answer SLVERR until the link is active. The link becomes active at the
+first rising edge of ``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the
+block alone therefore needs the link to retrain. APB stays open whenever ``rst_n`` is high.
 
 Flush and CLFlush
 -----------------
@@ -258,6 +358,21 @@ Memories
    * - fill buffer
      - 64 x 512
      - ``iny_sram_1p``
+
+Data array ECC
+--------------
+
+Each 64-bit word is stored with an (72,64) Hsiao check byte. A poisoned line is stored with the check byte of every
+word inverted in seven bits (syndrome 0x7F), which no single or double error produces, so the mark survives a partial
+write and reads back as poison rather than as an error. The decoder has its own stage, and a line read counts once in
+ECC_CORRECTED or ECC_UNCORRECTABLE. A line that carries the poison mark counts in neither, even when one of its words
+also shows an error.
+
+ECC injection is applied at the array write. ``iny_data`` registers the ``ECC_INJECT`` fields and the decoded
+576-bit flip mask, compares the location with the write each bank holds in its merge stage, and grants the arming to
+the lowest matching bank. The bank flips the mask bits behind its write register, so the encoder path is unchanged.
+An applied arming is ignored until ARM is seen low, which keeps it one-shot whatever the latency of the clear in the
+register block.
 
 Budgets
 -------

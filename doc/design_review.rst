@@ -99,7 +99,10 @@ model-checking runs of ``make rumur``.
      - A timed-out tracker is orphaned. Its late install forwards nothing,
        parked operations complete with SLVERR, its CQID stays reserved, and
        a timed-out weak write keeps the fence until its CQID is freed.
-     - No test covers this yet. Tracker timeouts are not built.
+     - ``timeout_rd_any_1``, ``late_go_e_1``, ``late_go_i_1``,
+       ``late_duplicate_1``, ``orphan_count_1``, ``late_extcmp_1``,
+       ``fence_orphan_1``; assertions ``a_timeout_install_once`` and the
+       orphan checks in the read-tracker, write-tracker and tag checkers
    * - R7
      - link_up falls and the sweep starts. link_up rises mid-sweep, credits
        return and an ownership write installs M in a set not yet swept,
@@ -110,10 +113,10 @@ model-checking runs of ``make rumur``.
      - Reset and link-down share one recovery: empty the D2H queues, abort
        every tracker, sweep, and return credits and open the ports only with
        link_up high after a rising edge seen after the sweep began.
-     - ``link_down_slverr`` (seeds 1 and 2) covers the port behaviour
-       during and after recovery. ``reset_traffic`` (seeds 1 and 2) covers
-       reset and link-down in mid-traffic and is a known failure, because
-       trackers are not aborted on link-down.
+     - ``link_down_slverr_1``, ``_2``, ``reset_mid_traffic_1``,
+       ``link_down_mid_traffic_1``, ``reset_first_access_1``,
+       ``reset_traffic_1``, ``_2``, each checked cycle by cycle against the
+       recovery timing of the interface specification
    * - R8
      - The mixed load needs about 1.5 D2H requests and 1.9 H2D responses per
        cycle. One message per cycle caps both data directions near 0.55
@@ -195,7 +198,8 @@ model-checking runs of ``make rumur``.
      - A late GO and its data are installed in the GO state as usual. Only
        the AXI response is suppressed. The write data of RdOwn and
        RdOwnNoData is kept until the GO and merged in then.
-     - No test covers this yet. Tracker timeouts are not built.
+     - ``late_go_m_1`` (partial RdOwn, late GO-M, the merged line reaches
+       the host exactly once), ``timeout_rd_own_nodata_1``, ``late_go_s_1``
    * - S3
      - A write waits at the ordered-ID fence behind a weak write that has
        timed out and never gets its ExtCmp, so the port hangs. A whole-cache
@@ -205,7 +209,8 @@ model-checking runs of ``make rumur``.
      - The held write completes with SLVERR without being issued. The flush
        ends with FLUSH_STATUS.ERROR, sends no CacheFlushed and releases AXI
        traffic.
-     - No test covers this yet. Tracker timeouts are not built.
+     - ``fence_orphan_1``, ``flush_orphan_1``, ``timeout_cache_flushed_1``;
+       assertion that no CacheFlushed leaves with an orphan present
    * - S4
      - After a reset with link_up held high, the ports stay closed until a
        link edge that may never come, so engines hang and tests of the first

@@ -1272,7 +1272,9 @@ Reset and link-down run one recovery sequence:
    (class DIRTY_LOST). Snoops in flight are dropped without an answer.
 3. The state array is swept to I. Each M line found is lost and counted
    the same way. The sweep takes about 256 cycles in the full build and 64
-   in the 256 KiB build, and never more than 1024.
+   in the 256 KiB build, and never more than 1024. After a link-down, each
+   M line adds up to one cycle, because every lost line is reported on its
+   own, so a bank whose lines are all M takes up to 1024 + 4096 cycles.
 4. When the sweep ends, the AXI ports open. ``STATUS.RECOVERY`` reads 1 from
    the start of recovery until here.
 5. The link becomes active at the first rising edge of ``link_up`` (sampled
@@ -1346,7 +1348,8 @@ block registers ``link_up`` once.
        credit-return pulse in cycle N+1 or later is counted.
    * - end of the sweep in cycle E
      - E is the first cycle after the start of recovery in which an AXI
-       ready is high, at most 1024 cycles after the sweep began. Every port
+       ready is high, at most 1024 cycles after the sweep began (plus the M
+       lines of the fullest bank after a link-down, see step 3). Every port
        takes an AR and an AW that are waiting in cycle E.
    * - ``link_up`` high in cycle N, after the sweep began
      - The link becomes active in cycle A = N+1, or A = E when N+1 is

@@ -1,0 +1,236 @@
+=========
+Test plan
+=========
+
+Every test below is written from the interface specification and checks the
+block at its ports. The harness (``dv/sim``) drives the four AXI ports, plays
+the host on the six link channels and reads the registers over APB. The
+reference model and scoreboard (``dv/model``) check every AXI answer, the
+legality of every link message for the state of its line, and the host
+memory image at the end of the run. Bound checkers (``rtl/chk``) add the
+assertions of each unit and are built into every top-level test.
+
+``make test`` runs three suites:
+
+- the scoreboard self-test (``make model-selftest``), which feeds the model
+  legal and illegal message sequences and checks its verdicts,
+- the tag pipeline unit testbench (``dv/unit/tag``), for the cycle windows
+  that the top level reaches only by chance,
+- the top-level tests of ``dv/tests/list.txt``, each with a fixed seed and
+  random initial state (``+verilator+rand+reset+2``).
+
+A test listed in ``dv/tests/known_failures.txt`` runs in every ``make test``
+and is reported with its reason. It does not fail the suite, and the README
+lists it with the known issues.
+
+Top-level tests
+===============
+
+Traffic and bandwidth
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``stream_rd_bw``
+     - Sequential reads on four ports at 600 ns host latency. H2D data
+       bandwidth against the 92% target.
+     - Targets
+   * - ``rd_hit_miss_1``, ``_2``
+     - Hot and fresh lines with every burst type, read data against the
+       model.
+     - Bursts and line operations
+   * - ``rw_one_line_1``, ``_2``, ``rw_one_set_1``, ``_2``
+     - Every port and write class on one line or one set, evictions under
+       backpressure.
+     - Where requests meet, Victims
+   * - ``rw_many_sets_1`` to ``_3``, ``_7``
+     - Random mix over many sets with throttled credits and snoops.
+     - Channel rules
+   * - ``own_write_1``, ``_2``, ``strong_write_1``, ``_2``
+     - Ownership writes that hit, miss and upgrade, strong writes full and
+       partial.
+     - D2H requests per line operation
+   * - ``long_incr_write_1``
+     - Write bursts crossing two or three 1 KiB boundaries in every beat size
+       and write class, read back.
+     - Bursts and line operations
+   * - ``victim_beside_pending_1``
+     - A miss finds its victim beside a way whose fill is held.
+     - Victims
+   * - ``hit_burst_1``
+     - 4 KiB read bursts that hit, one line per cycle into one port.
+     - Targets
+   * - ``hit_under_miss_id_1``
+     - Hits on other IDs of a port return while a miss on one ID is held.
+       Prints the hit latency with and without the miss.
+     - Order of responses
+   * - ``mixed_bw``, ``mixed_wr_200``
+     - Read misses, dirty evictions, weak writes and snoops. Bandwidth in
+       both directions and snoop latency against the targets.
+     - Targets
+   * - ``wo_fence_3``, ``_4``
+     - Weak packet writes, then a descriptor on an ordered ID.
+     - Ordered IDs
+
+Snoops and races
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``snoop_cached_1``, ``snoop_fill_1``
+     - Snoops of recently given lines and of lines with a fill pending.
+     - Snoops
+   * - ``go_snoop_r3_1``, ``_2``, ``go_snoop_stalled_1``, ``_2``
+     - A GO followed at once by a snoop of its line, with H2D Rsp stalled
+       (design review R3).
+     - Port ordering rule
+   * - ``evict_snoop_race_11``, ``_12``
+     - Snoops meeting evicts of the same line, Bogus data.
+     - Bogus
+   * - ``retire_window_1``
+     - A write tracker retiring while a read or snoop of its line is in S1
+       to S3 (design review R2).
+     - Where requests meet
+   * - ``cancel_evict_1``, ``evict_vs_snoop_1``
+     - A snoop of an evict whose request is held by credits, and credits
+       returned around the snoop (design review R4).
+     - Snoops
+   * - ``replay_admission_1``, ``_2``
+     - One bank with every read tracker busy and a full replay buffer
+       (design review R1).
+     - Resource rules
+   * - ``rmw_snoop_lat_1``
+     - Snoop latency beside partial ownership writes hitting M lines.
+     - Targets
+
+Errors and timeouts
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``go_i_err_1``, ``_2``
+     - GO-I and GO-Err on reads, GO_ERR_WritePull on writes.
+     - GO on a read, Error handling summary
+   * - ``poison_h2d_1``
+     - Poisoned H2D Data: SLVERR, POISON_RECEIVED with its CQID, poisoned
+       snoop data.
+     - Data array ECC, Error classes
+   * - ``ecc_single_1``, ``ecc_double_hit_1``, ``ecc_double_victim_1``,
+       ``ecc_double_snoop_1``
+     - Errors injected over APB: single-bit correction and count, double-bit
+       poisoning on AXI reads, DirtyEvict data and snoop data.
+     - Data array ECC, Register map
+   * - ``timeout_rd_any_1``, ``timeout_rd_shared_1``, ``timeout_rd_own_1``,
+       ``timeout_rd_own_nodata_1``, ``timeout_strong_write_1``,
+       ``timeout_weak_write_1``, ``timeout_clflush_1``,
+       ``timeout_cache_flushed_1``
+     - Timeout of each tracker class: SLVERR inside the window, TIMEOUT
+       logged with CQID and line, ORPHAN_COUNT, later operations on the line
+       (design review R6).
+     - Timeouts
+   * - ``late_go_m_1``, ``late_go_e_1``, ``late_go_s_1``, ``late_go_i_1``,
+       ``late_go_err_1``, ``late_go_writepull_1``,
+       ``late_go_writepull_drop_1``, ``late_extcmp_1``
+     - Every late answer to an orphan. A late GO-M line reaches the host
+       exactly once (design review S2).
+     - Timeouts, Illegal and late messages
+   * - ``late_duplicate_1``, ``orphan_count_1``
+     - A second late message is dropped and logged. ORPHAN_COUNT follows
+       three orphans down to zero.
+     - Illegal and late messages
+   * - ``fence_orphan_1``, ``flush_orphan_1``
+     - An ordered write behind an orphaned weak write, and a whole-cache
+       flush with an orphan present, both end in bounded cycles (design
+       review S3).
+     - Timeouts, Whole-cache flush
+   * - ``rd_hit_miss_tick_3``, ``rw_many_sets_tick_4``
+     - Normal traffic with a timeout tick far above the host latency. No
+       tracker may time out.
+     - Timeouts
+
+Maintenance, registers and recovery
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``flush_traffic_1``
+     - Whole-cache flush under traffic and snoops. CacheFlushed exactly
+       once, after every dirty line reached the host (design review R5).
+     - Whole-cache flush
+   * - ``clflush_states_1``
+     - CLFlush of M, E, S and I lines and of lines with a fill or an evict
+       pending.
+     - D2H requests per line operation
+   * - ``apb_registers_1``, ``irq_event_wins_1``
+     - Every register through the header's offsets, access types, reset
+       values, strobes and unmapped addresses. The W1C of IRQ_STATUS and the
+       event-wins rule.
+     - Registers
+   * - ``link_down_slverr_1``, ``_2``
+     - AXI accesses with the link down after the sweep, then link-up.
+     - Reset and link recovery
+   * - ``reset_traffic_1``, ``_2``, ``reset_mid_traffic_1``,
+       ``link_down_mid_traffic_1``
+     - Block reset and link-down in mid-traffic, checked cycle by cycle
+       against the recovery timing (design review R7).
+     - Recovery timing
+   * - ``reset_first_access_1``
+     - An access on every AXI port and link channel in the first cycle after
+       reset, after the sweep and after activation.
+     - Recovery timing
+   * - ``dirty_lost_sweep_1``
+     - M lines and an unsent DirtyEvict lost by link-down recovery, counted
+       in DIRTY_LOST.
+     - Reset and link recovery
+
+Tag pipeline unit tests
+=======================
+
+``dv/unit/tag/run.sh`` drives the four banks directly, with models of the
+trackers around them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - what it checks
+   * - ``r1_replay_full``
+     - Replay admission with every read tracker busy (design review R1).
+   * - ``r2_retire_window_read_s1`` to ``_s3``, ``r2_retire_window_snoop_s1``
+       to ``_s3``
+     - A write tracker retiring in each cycle of the S1 to S3 window, for a
+       read and a snoop (design review R2).
+   * - ``set_hazard_one_set``, ``snoop_rows``, ``hit_under_miss``
+     - Set hazards, snoop decisions per state, hits behind a miss.
+   * - ``parked_chain_order``
+     - Three operations parked on one line leave in arrival order.
+   * - ``sweep_lost_lines``
+     - The recovery sweep reports every M line it clears.
+
+Other checks
+============
+
+- ``make rumur`` model-checks the protocol and the tag pipeline (outside CI).
+- ``make mutants`` runs the deliberate faults of ``dv/mutants/table.tsv``,
+  each against the test named in its row.

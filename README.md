@@ -42,6 +42,7 @@ The test command is `make lint test elab`. It needs Verilator 5, slang, Yosys wi
 | `make lint` | Verilator `-Wall` and slang on the full and the 256 KiB builds, design and checkers |
 | `make test` | the scoreboard self-test, the tag pipeline unit testbench and the harness scenarios in `dv/tests/list.txt`; prints `N passed, N failed` |
 | `make elab` | Yosys reads both builds with the ASAP7 macro views and fails on any latch, loop, undriven or multiply driven net |
+| `make mutants` | each row of `dv/mutants/table.tsv` on its own copy of `rtl/`, against the row's test; `.ci/run` runs it after the test command |
 | `make rumur` | the two Murphi models (installs the Debian package `rumur` if missing; outside CI) |
 
 A single scenario runs as `obj/iny_sim --scenario evict_snoop_race --seed 11 --host-lat-ns 600 --snoop-rate 0.1
@@ -96,6 +97,27 @@ read, so `snoop_fill_1` and `go_snoop_r3` also count snoops that legitimately wa
 clone `.ci/run` takes about 9 minutes on 2 cores and reports 141 passed, 0 failed, with the two known failures below.
 `make rumur` (outside CI) runs the protocol model (1,302,399 states, 93 s) and the pipeline model (522,799 states,
 71 s) clean.
+
+### Mutants
+
+`make mutants` applies each row of `dv/mutants/table.tsv` to its own copy of `rtl/`, builds it and runs the row's
+test. The rows are deliberate test bugs: 30 one-line faults drawn with `dv/mutants/draw.sh`, half of them in control
+logic, and four planted ones. Only the harness's own verdict kills a mutant (a scoreboard or assertion error, or the
+cycle watchdog). A survivor without a waiver in the table fails the target, and so do a build error, a wall-clock
+time-out and a row whose old text is gone. No row is waived.
+
+The mutant builds compile the design at `-O0` and reuse one `-O1` compile of the harness, model and Verilator
+runtime. A row took 104 to 216 s to build and up to 74 s to run, and the last full run of 34 rows used 69 CPU
+minutes (51 minutes with 2 jobs on a shared machine under a load of about 15), which comes to about 36 minutes on 2
+free cores.
+
+That run killed 29 rows, m22 among them with the new `long_incr_write_1`. m04, m17, m24 and m27 survived, and m16
+had lost its line when the banks got a read and a write lane per port, so it was removed and m31 drawn in its place.
+m27 (a poisoned fill that loses its poison in the merge) was drawn with `rw_many_sets_1`, which sends no poison, and
+is killed by `go_i_err_1`. m31 (the pseudo-LRU tree sees only the left half of each subtree) survives
+`rw_many_sets_2` and is killed by the new `victim_beside_pending_1`. m04, m17 and m24 still survive, because no test
+compares ERR_FIRST with the first error caused, none chains three parked operations on one line or checks that the
+replay CAM is one-hot, and none sends poisoned lines to snoops.
 
 ## Known issues
 
