@@ -11,5 +11,6 @@ rtl/chk/iny_ord_chk.sv
 rtl/chk/iny_rt_install_chk.sv
 rtl/chk/iny_snp_chk.sv
 rtl/chk/iny_tag_chk.sv
+rtl/chk/iny_tag_decide_chk.sv
 rtl/chk/iny_wb_chk.sv
 rtl/chk/iny_perf_mon.sv
