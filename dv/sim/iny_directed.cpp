@@ -12,40 +12,6 @@
 
 namespace {
 
-// ADDRESS PLAN
-// Bits 20 and up of a line address stay out of the bank hash, so a group sits in bits 32 and up and a
-// tag in bits 20 to 31. Sets stay below 64 so that the 256 KiB build maps them the same way.
-constexpr uint64_t kTagStride = 1ull << 20;
-
-int bank_of(uint64_t line) {
-  int bank = 0;
-  for (int pair = 0; pair < 10; ++pair) bank ^= static_cast<int>(line >> (2 * pair)) & 3;
-  return bank;
-}
-
-uint64_t bank_line(uint64_t group, int bank, int set, int tag) {
-  const uint64_t base = (group << 32) + static_cast<uint64_t>(tag) * kTagStride + (static_cast<uint64_t>(set) << 2);
-  return base + static_cast<uint64_t>(bank ^ bank_of(base));
-}
-
-uint64_t set_mate(uint64_t line, int tag) { return line + static_cast<uint64_t>(tag) * kTagStride; }
-
-// BURSTS
-AxiBurst read_burst(uint64_t line, uint8_t id) {
-  AxiBurst burst;
-  burst.id = id;
-  burst.addr = line << 6;
-  return burst;
-}
-
-AxiBurst partial_write(Rng &rng, uint64_t line, uint8_t id) {
-  AxiBurst burst = line_burst(rng, true, line, 1, id, 0);
-  uint64_t strb = rng.next();
-  strb &= ~(1ull << rng.below(64));
-  strb |= 1ull << rng.below(64);
-  burst.beats[0].strb = strb;
-  return burst;
-}
 
 // WAITS AND LOOK-UPS
 bool all_idle(Bench &b) {

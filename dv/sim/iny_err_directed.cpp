@@ -28,40 +28,6 @@ const char *g_test = "err";
 
 #define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
 
-// ADDRESS PLAN
-// As in the other directed scenarios: a group in bits 32 and up, a tag in bits 20 to 31 and sets below 64,
-// so both builds map a line to the same bank and set.
-constexpr uint64_t kTagStride = 1ull << 20;
-
-int bank_of(uint64_t line) {
-  int bank = 0;
-  for (int pair = 0; pair < 10; ++pair) bank ^= static_cast<int>(line >> (2 * pair)) & 3;
-  return bank;
-}
-
-uint64_t bank_line(uint64_t group, int bank, int set, int tag) {
-  const uint64_t base = (group << 32) + static_cast<uint64_t>(tag) * kTagStride + (static_cast<uint64_t>(set) << 2);
-  return base + static_cast<uint64_t>(bank ^ bank_of(base));
-}
-
-uint64_t set_mate(uint64_t line, int tag) { return line + static_cast<uint64_t>(tag) * kTagStride; }
-
-// BURSTS
-AxiBurst read_burst(uint64_t line, uint8_t id) {
-  AxiBurst burst;
-  burst.id = id;
-  burst.addr = line << 6;
-  return burst;
-}
-
-AxiBurst partial_write(Rng &rng, uint64_t line, uint8_t id) {
-  AxiBurst burst = line_burst(rng, true, line, 1, id, 0);
-  uint64_t strb = rng.next();
-  strb &= ~(1ull << rng.below(64));
-  strb |= 1ull << rng.below(64);
-  burst.beats[0].strb = strb;
-  return burst;
-}
 
 void merge(uint8_t *line, const WriteBeat &beat) {
   for (int i = 0; i < kLineBytes; ++i)

@@ -56,20 +56,7 @@ int boundaries_crossed(const AxiBurst &burst) {
   return crossed;
 }
 
-// Bits 20 and up of a line address stay out of the bank hash, so lines kTagStride apart share a set.
-constexpr uint64_t kTagStride = 1ull << 20;
 constexpr int kWays = 16;
-
-int bank_of(uint64_t line) {
-  int bank = 0;
-  for (int pair = 0; pair < 10; ++pair) bank ^= static_cast<int>(line >> (2 * pair)) & 3;
-  return bank;
-}
-
-uint64_t bank_line(uint64_t group, int bank, int set) {
-  const uint64_t base = (group << 32) + (static_cast<uint64_t>(set) << 2);
-  return base + static_cast<uint64_t>(bank ^ bank_of(base));
-}
 
 AxiBurst read_line(uint64_t line, int id) {
   AxiBurst burst;

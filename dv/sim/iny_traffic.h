@@ -38,4 +38,16 @@ AxiBurst random_burst(Rng &rng, const TrafficKnobs &knobs, bool write, uint64_t 
 AxiBurst line_burst(Rng &rng, bool write, uint64_t line, int lines, uint8_t id, uint8_t user);
 void fill_write_data(Rng &rng, AxiBurst &burst, double partial);
 
+// DIRECTED ADDRESS PLAN
+// Bits 20 and up of a line address stay out of the bank hash, so a group sits in bits 32 and up and a tag in
+// bits 20 to 31, and lines kTagStride apart share a bank and a set. Sets stay below 64 so that the 256 KiB
+// build maps them the same way.
+constexpr uint64_t kTagStride = 1ull << 20;
+
+int bank_of(uint64_t line);
+uint64_t bank_line(uint64_t group, int bank, int set, int tag = 0);
+uint64_t set_mate(uint64_t line, int tag);
+AxiBurst read_burst(uint64_t line, uint8_t id);
+AxiBurst partial_write(Rng &rng, uint64_t line, uint8_t id);
+
 #endif
