@@ -166,8 +166,9 @@ model-checking runs of ``make rumur``.
      - Synthesis measures the cell count. Past the limit, layout runs unit
        by unit at full tracker size from one config and SDC, and tracker
        fields that no CAM searches live in register files.
-     - No run covers this yet. ``make synth`` and ``make pnr`` are not
-       built.
+     - ``make synth`` measures 834,931 cells for the full build, so
+       ``make pnr`` must run unit by unit or at reduced size. ``make pnr``
+       is not built yet.
    * - R13
      - With installs at fixed top priority, a snoop with no fill pending can
        wait behind a run of installs, so the 16-cycle snoop bound cannot

@@ -1386,7 +1386,8 @@ throughout:
    DONE 1.
 
 The flush ends with ``FLUSH_STATUS.ERROR`` (and class FLUSH_ERROR) when it
-finds an orphaned tracker in step 2 or 4, when CacheFlushed times out, when
+finds an orphaned tracker in step 2, 3 or 4 (an evict of the sweep can time
+out), when CacheFlushed times out, when
 the link goes down, or when it is started while the link is not active. It
 then sends no CacheFlushed (or no more messages), sets DONE with ERROR and
 releases AXI traffic at once. A write to ``FLUSH_CTRL.START`` while the flush

@@ -15,6 +15,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl
 
+# The flow's default ABC speed script did not finish within an hour on this flat design of about
+# 835,000 cells, so the area script is used. It leaves high-fanout nets unbuffered until placement.
+export ABC_AREA = 1
+
 # RAM MACROS
 INY_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeram_256x128 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(INY_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)

@@ -21,6 +21,7 @@ CXL.cache D2H and H2D channels. It is built for 425 MHz on ASAP7 and is instanti
   Everything a user or a verifier needs.
 - `doc/architecture.rst`: the microarchitecture.
 - `doc/design_review.rst`: the review findings, their fixes and the tests that cover them.
+- `doc/test_plan.rst`: what each test checks and the section of the specification behind it.
 - `sw/iny_dcoh_regs.h`: register offsets and fields for software.
 
 ## Layout
@@ -30,8 +31,8 @@ CXL.cache D2H and H2D channels. It is built for 425 MHz on ASAP7 and is instanti
 | `rtl/` | package, unit interfaces (`if/`), RAM wrappers (`mem/`), shared FIFO and arbiter (`lib/`), units (`core/`), bound checkers (`chk/`), file lists (`*.f`) |
 | `dv/` | C++ Verilator harness (`sim/`), reference model and scoreboard (`model/`), test list (`tests/`), tag pipeline unit testbench (`unit/tag/`), mutant table and scripts (`mutants/`) |
 | `model/` | Murphi models of the protocol and the tag pipeline |
-| `syn/` | ASAP7 macro views for elaboration and synthesis |
-| `scripts/` | lint, elaboration and test scripts |
+| `syn/` | ASAP7 macro views, the OpenROAD flow config and SDC, the OpenSTA script and the report summary |
+| `scripts/` | lint, elaboration, test, mutant and synthesis scripts |
 
 ## Build and test
 
@@ -44,6 +45,7 @@ The test command is `make lint test elab`. It needs Verilator 5, slang, Yosys wi
 | `make elab` | Yosys reads both builds with the ASAP7 macro views and fails on any latch, loop, undriven or multiply driven net |
 | `make mutants` | each row of `dv/mutants/table.tsv` on its own copy of `rtl/`, against the row's test; `.ci/run` runs it after the test command |
 | `make rumur` | the two Murphi models (installs the Debian package `rumur` if missing; outside CI) |
+| `make synth` | the full 1 MiB build through the OpenROAD flow's synthesis step for ASAP7, then OpenSTA at the slow corner at 425 MHz; prints cells, area, macros, worst slack and the 20 worst paths (outside CI, about 45 minutes) |
 
 A single scenario runs as `obj/iny_sim --scenario evict_snoop_race --seed 11 --host-lat-ns 600 --snoop-rate 0.1
 --cycles 200000`, after `make obj/iny_sim`. A test that fails on a known issue is listed with its reason in
@@ -56,8 +58,9 @@ tracker counts, `INY_FORMAL` for the small proof build.
 
 - Four AXI4 slave ports (512-bit data, 16 IDs, 52-bit address): INCR, WRAP and FIXED bursts of every length, narrow
   and unaligned beats, a 32-line write buffer and a 128-line read reorder buffer per port. Write class from AWUSER:
-  ownership, weakly ordered, strong uncached and flush. Exclusive accesses complete with OKAY. R returns in AR order,
-  B in order per ID.
+  ownership, weakly ordered, strong uncached and flush. Exclusive accesses complete with OKAY. Each port issues its
+  reads and writes through its own queue per bank and direction, so a held write or a busy bank stops nothing else.
+  R returns in order per ID, and bursts of different IDs pass each other. B returns in order per ID.
 - A 1 MiB, 16-way cache in four hashed banks, each a four-stage pipeline with a set-hazard stall, a split tag array,
   pseudo-LRU victims, hit under miss and a 16-entry replay buffer.
 - 256 read trackers with RdAny or RdShared, RdOwn and RdOwnNoData, every GO state, GO-I and GO-Err, H2D Data and
@@ -69,71 +72,100 @@ tracker counts, `INY_FORMAL` for the small proof build.
 - Ordered-ID fence per port, weak-write cap, CLFlush, the whole-cache flush with CacheFlushed, allocation disabled.
 - SECDED per 64 bits with a stored poison mark, poison in and out, an error log with a count per class, a W1C
   interrupt and six performance counters on APB.
-- Recovery after reset and link-down: state sweep, abort of read trackers, ports open after the sweep with SLVERR
-  answers until the link is active.
+- Tracker timeouts from TIMEOUT_TICK for read, write and CLFlush trackers and the CacheFlushed request. A timed-out
+  tracker is orphaned: its AXI operation fails at once, its CQID stays reserved, and the late answer is applied as
+  usual (a late GO-M installs its line). ORPHAN_COUNT on APB, SLVERR for ordered writes held behind an orphan, and a
+  flush that finds an orphan ends with an error.
+- ECC error injection over APB (one or two chosen bits of the next data-array write, anywhere or at a chosen set
+  and way).
+- Recovery after reset and link-down: state sweep with every M line counted in DIRTY_LOST, abort of every tracker,
+  ports open after the sweep. Operations accepted before the link is active fail with SLVERR, as the recovery
+  timing of the specification states.
 
 ## Measured results
 
-All figures come from `make test` (the test names are the entries of `dv/tests/list.txt`), on the full build with
-random initial state. A MISS is a measured figure and does not fail the run.
+All simulation figures come from `make test` (the test names are the entries of `dv/tests/list.txt`), on the full
+build with random initial state. A MISS is a measured figure and does not fail the run.
 
 | measure | test | result | target |
 | --- | --- | --- | --- |
-| Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 24.69 GB/s, 90.8% | 92%, MISS |
-| Mixed load, H2D data | `mixed_bw` | 9.6% | 80%, MISS |
-| Mixed load, D2H data | `mixed_bw` | 12.8% | 80%, MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 23.7% / 30.3% | 80%, MISS |
-| Snoop latency, no fill pending, maximum | `mixed_bw` | 12 cycles | 16, PASS |
-| Snoop latency, 99.9th percentile under the mixed load | `mixed_bw` | 11 cycles | 64, PASS |
-| Snoop latency, no fill pending, maximum, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 10 cycles | 16, PASS |
-| Snoop latency, no fill pending, maximum, mixed load with 200 ns write answers | `mixed_wr_200` | 17 cycles | 16, MISS |
-| Snoop latency, maximum, snoops aimed at pending fills | `snoop_fill_1` | 23 cycles | 16, MISS |
+| Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 24.79 GB/s, 91.1% | 92%, MISS |
+| Mixed load, H2D / D2H data | `mixed_bw` | 39.9% / 21.5% | 80%, MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 40.0% / 30.9% | 80%, MISS |
+| Snoop latency, no fill pending, maximum / 99.9th percentile of all snoops | `mixed_bw` | 11 / 15 cycles | 16 / 64, PASS |
+| Same, mixed load with 200 ns write answers | `mixed_wr_200` | 12 / 12 cycles | 16 / 64, PASS |
+| Same, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 10 / 10 cycles | 16 / 64, PASS |
+| Same, snoops aimed at pending fills | `snoop_fill_1` | 15 / 52 cycles | 16 / 64, PASS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `go_snoop_r3_2` | 42 / 58 cycles | 16 / 64, MISS / PASS |
 | Hit burst into one port | `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
+| Hit latency on other IDs while a miss is held | `hit_under_miss_id_1` | 15 cycles, as without the miss | |
 
-The harness counts a snoop as having no fill pending once the host has sent both the GO and the data of the line's
-read, so `snoop_fill_1` and `go_snoop_r3` also count snoops that legitimately wait for the install.
+Before this release the same tests gave 90.8% for `stream_rd_bw`, 9.6% / 12.8% for `mixed_bw`, 23.7% / 30.3% for
+`mixed_wr_200`, 23 cycles for `snoop_fill_1` and up to 85 cycles for `go_snoop_r3_2`, and hits waited for the held
+miss. The snoop figures count a line as having a fill pending from its read request until 16 cycles after the last
+of its GO and data, the bound within which the block applies an H2D message.
 
-`make test` also runs the scoreboard self-test (87 cases) and the tag pipeline unit testbench (10 tests). On a clean
-clone `.ci/run` takes about 9 minutes on 2 cores and reports 141 passed, 0 failed, with the two known failures below.
-`make rumur` (outside CI) runs the protocol model (1,302,399 states, 93 s) and the pipeline model (522,799 states,
-71 s) clean.
+The write trackers bound the mixed load by Little's law: 64 trackers over the mean write answer time give 0.27 lines
+per cycle at the 550 ns mean of `mixed_bw` and 0.75 at the 200 ns of `mixed_wr_200`. Every D2H write line and every
+dirty victim behind an H2D fill takes one, so `mixed_bw` sits near its bound in both directions (about 0.21 tracker
+lines per cycle with the snoop data removed). `mixed_wr_200` is well below its bound and has not been traced.
+
+`stream_rd` prints where a read tracker's time goes (`perf read-tracker lifetime`, from the bound monitor
+`iny_perf_mon`). In `stream_rd_bw` the mean is 314 cycles: 14 waiting in S0, 28 from issue to allocation, 2.5 to the
+D2H Req, 263 for the host, 3 to the install and 3 to retire. The time to allocation is the misses that wait for a
+write tracker to take their dirty victim.
+
+`make synth` (ASAP7, slow corner, 2,353 ps clock, data pins only, ideal clock) on the full 1 MiB build:
+
+| measure | result |
+| --- | --- |
+| cells | 834,931 (past 40,000, so `make pnr` must run at reduced size or unit by unit) |
+| area | 613,823 um2, RAM macros included |
+| RAM macros | 369 |
+| worst setup slack | -43 ps (total -7.9 ns) |
+| worst hold slack | -65 ps, before clock tree synthesis |
+
+The 20 worst paths run from the data-array write-enable register of a data bank, through the address select, to the
+address pins of the bank's 48 data-array macros. They are four gates deep and slow only because one unbuffered gate
+drives 48 macro pins. The flow's area script, needed because the speed script did not finish in an hour on this
+design, does not buffer high-fanout nets before placement.
+
+`make test` also runs the scoreboard self-test (93 cases) and the tag pipeline unit testbench (12 tests). `make rumur`
+(outside CI) runs the protocol model (1,302,399 states, 93 s) and the pipeline model (522,799 states, 71 s) clean.
 
 ### Mutants
 
 `make mutants` applies each row of `dv/mutants/table.tsv` to its own copy of `rtl/`, builds it and runs the row's
-test. The rows are deliberate test bugs: 30 one-line faults drawn with `dv/mutants/draw.sh`, half of them in control
-logic, and four planted ones. Only the harness's own verdict kills a mutant (a scoreboard or assertion error, or the
+test. The rows are deliberate test bugs: one-line faults drawn with `dv/mutants/draw.sh`, half of them in control
+logic, and three planted ones. Only the harness's own verdict kills a mutant (a scoreboard or assertion error, or the
 cycle watchdog). A survivor without a waiver in the table fails the target, and so do a build error, a wall-clock
-time-out and a row whose old text is gone. No row is waived.
+time-out and a row whose old text is gone. No row is waived. `.ci/run` runs `make mutants` after the test command.
 
 The mutant builds compile the design at `-O0` and reuse one `-O1` compile of the harness, model and Verilator
-runtime. A row took 104 to 216 s to build and up to 74 s to run, and the last full run of 34 rows used 69 CPU
-minutes (51 minutes with 2 jobs on a shared machine under a load of about 15), which comes to about 36 minutes on 2
-free cores.
+runtime. A row took 104 to 216 s to build and up to 74 s to run on a loaded machine.
 
-That run killed 29 rows, m22 among them with the new `long_incr_write_1`. m04, m17, m24 and m27 survived, and m16
-had lost its line when the banks got a read and a write lane per port, so it was removed and m31 drawn in its place.
-m27 (a poisoned fill that loses its poison in the merge) was drawn with `rw_many_sets_1`, which sends no poison, and
-is killed by `go_i_err_1`. m31 (the pseudo-LRU tree sees only the left half of each subtree) survives
-`rw_many_sets_2` and is killed by the new `victim_beside_pending_1`. m04, m17 and m24 still survive, because no test
-compares ERR_FIRST with the first error caused, none chains three parked operations on one line or checks that the
-replay CAM is one-hot, and none sends poisoned lines to snoops.
+Rows m09, m21 and p01 left the table because their lines changed (the merged eviction path, the read-tracker
+timeouts and the per-ID read return), and m32 and m33 were drawn in their place. m04 (ERR_FIRST never recorded) and
+m24 (snoop data loses the poison of its line) are killed by `poison_h2d_1`, and m17 (a parked chain loses its tail)
+by the one-hot assertion on the replay CAM in `rw_one_line_1`. Their test column was changed to those tests, because
+the tests first drawn cannot reach the faults.
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| Streaming reads at 90.8% against 92% (`stream_rd_bw`) | After the cache fills, the host's GO-M answers make a quarter of the victims dirty. Their DirtyEvicts hold write trackers for a full host round trip, all 64 are busy for part of the time, and misses then wait. Two rounds of latency cuts on the read-tracker path took the figure from 91.2% to 92.3% on the early window and left 90.8% in steady state. |
-| Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers at the required 200 to 900 ns write latency bound D2H write data to about 0.67 lines per cycle at best and 0.27 at the 550 ns mean (Little's law, design review R9). |
-| Mixed load, H2D half (target 80%) | Not reachable either: 40% dirty victims at 0.8 installs per cycle need about 0.28 write-tracker starts per cycle against the same bound of 0.27. Measured far lower (9.6%), because each port issues its line operations in order, so a weak write waiting for a write tracker holds the reads behind it. |
-| Snoop latency above 16 cycles when a fill has just completed (`snoop_fill_1`, `go_snoop_r3`) | A snoop that parks on a read tracker whose GO arrived waits for the install, which the specification allows. Its replay then competes with other woken operations of the line instead of at snoop priority, which adds 5 to 9 cycles. |
-| Snoop latency of 17 cycles in `mixed_wr_200` | One snoop with no fill pending took 17 cycles against 16. It has not been traced; set-hazard waits behind S1 to S3 are the likely cause. |
-| `reset_traffic_1`, `reset_traffic_2` fail (listed in `dv/tests/known_failures.txt`) | Reset and link-down in mid-traffic: the host model flags H2D ready and credit returns around the link_up edges, and the scoreboard flags operations accepted around recovery. Whether the block or the harness's timing of link activation is wrong is not settled yet. |
-| Tracker timeouts and orphaned trackers | Not built. TIMEOUT_TICK is stored and has no effect, so the late-answer rules (design review R6, S2, S3) are untested. |
-| DIRTY_LOST for M lines found by the recovery sweep | Not counted. DirtyEvict data lost by an abort is counted. |
-| R in AR order across IDs | R returns in AR order on each port, which AXI allows but which lets a miss delay hits of other IDs. |
-| Fill buffer entry reuse | A read tracker retires at its install's S3 and the data bank reads its fill entry a few cycles later. A reused tracker could have new data written first. This needs a new host answer within the data-queue delay, far below the 200 ns minimum round trip, and no test reaches it. |
-| Timing and layout | `make synth` and `make pnr` are not built, so no figure exists for 425 MHz. Several paths added late (the install output register removed, the write-tracker offer withdrawn by a snoop in the same cycle) are untimed. |
-| `make coverage`, `make formal`, `make mutants` | Not built as make targets. Each fails with a plain message. |
-| Mutant survivors | `dv/mutants/table.tsv` holds four planted and 30 drawn one-line faults (deliberate test bugs, applied to copies by `dv/mutants/run.sh`). Of the 28 run, 24 are killed. m04 survives because no test compares ERR_FIRST with the first error caused, m17 because no test chains three parked operations on one line and no assertion checks the replay CAM is one-hot, m22 because no write burst crosses two 1 KiB boundaries, and m24 because no test sends poisoned lines to snoops. m25 to m30 have not been run. |
-| Unit files past 600 lines | `iny_tag_bank.sv` and `iny_tag_decide.sv` are past the split guideline. |
+| Streaming reads at 91.1% against 92% (`stream_rd_bw`) | After the cache fills, the host's GO-M answers make a quarter of the victims dirty. Their DirtyEvicts hold write trackers for a host round trip, and misses wait about 28 cycles on average for a write tracker before allocation (`perf read-tracker lifetime`). Two rounds of latency cuts on the read-tracker path and the per-bank issue queues reached 92.0% at best. A victim buffer or write trackers kept for victims were not built. |
+| Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers bound D2H write data to 0.27 lines per cycle at the 550 ns mean write answer and 0.75 at 200 ns (Little's law, design review R9). Measured 21.5% and 30.9%. |
+| Mixed load, H2D half (target 80%) | Bounded by the same trackers in `mixed_bw`, because each fill with a dirty victim needs one (measured 39.9%). `mixed_wr_200` reaches 40.0% with its bound far higher, and what limits it has not been traced. |
+| Snoop latency of 42 cycles with no fill pending in `go_snoop_r3_2` | Same-set snoops arriving every 2 to 4 cycles queue in one bank's snoop FIFO behind each other. The 99.9th percentile (58 cycles) stays under 64. |
+| `reset_traffic_1` fails (listed in `dv/tests/known_failures.txt`) | After the link-down recovery at cycle 20600, snoop data, DirtyEvict data and read data of several lines differ from the model, and the host memory image differs at the end. Seed 2 and the single-reset tests pass. The cause is not yet found, so data corruption after a link-down under traffic is possible. |
+| Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
+| Write-tracker timeouts in bulk | Timeout answers share the write trackers' two retire lanes, so if 32 trackers of one half time out on one tick, the last answer can come later than 8 x TIMEOUT_TICK + 16 cycles. |
+| PROTOCOL errors from the H2D demultiplexer | They log address 0 even when the CQID names a busy tracker. |
+| ERR_COUNT1 under an error storm | Uncorrectable ECC events wait in a 4-bit counter per bank, so a sustained double-bit storm in several banks can undercount. |
+| Fill reuse | A reused read tracker's request waits until the data bank has read the old fill entry. This relies on every normal install with data reading its fill entry, which an assertion checks. |
+| Timing | `make synth` gives -43 ps worst setup slack, on the data-array address nets that fan out to 48 macros without buffers. They were not restructured in the RTL, and the one synthesis run took 45 minutes. Hold is -65 ps with an ideal clock. |
+| `make pnr` | Not built. The full build is 834,931 cells, past what routes in one run, so layout must run unit by unit or at reduced size. |
+| `make coverage`, `make formal` | Not built as make targets. Each fails with a plain message. |
+| `iny_perf_mon` | It reaches the tag banks' replay ports by hierarchical name and assumes four banks. Its means cover the whole run, not the bandwidth window. |
+| Synthesis front end | The flow's `--keep-hierarchy` read of this yosys-slang drops real drivers of interface-array modport outputs, so `syn/canonicalize.tcl` reads the design again, flat, through the flow's own canonicalize hook. |
