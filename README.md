@@ -145,7 +145,9 @@ The mutant builds compile the design at `-O0` and reuse one `-O1` compile of the
 runtime. A row took 104 to 216 s to build and up to 74 s to run on a loaded machine.
 
 Rows m09, m21 and p01 left the table because their lines changed (the merged eviction path, the read-tracker
-timeouts and the per-ID read return), and m32 and m33 were drawn in their place. m04 (ERR_FIRST never recorded) and
+timeouts and the per-ID read return), and m32 and m33 were drawn in their place. m32 (an install counted as a weak
+write) is killed by `own_write_1` and m33 (the pseudo-LRU touch drops its path) by the new assertion on the touch
+path in `rd_hit_miss_1`, the tests first drawn for them reaching neither fault. m04 (ERR_FIRST never recorded) and
 m24 (snoop data loses the poison of its line) are killed by `poison_h2d_1`, and m17 (a parked chain loses its tail)
 by the one-hot assertion on the replay CAM in `rw_one_line_1`. Their test column was changed to those tests, because
 the tests first drawn cannot reach the faults.
