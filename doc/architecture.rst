@@ -323,6 +323,11 @@ The AXI ports open when the sweep ends and answer SLVERR until the link is activ
 first rising edge of ``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the
 block alone therefore needs the link to retrain. APB stays open whenever ``rst_n`` is high.
 
+Each line operation carries the ``link_epoch`` of its address handshake, and the epoch toggles at every link-down. An
+operation whose epoch is not the current one is marked inactive when it leaves its port lane, so it fails at S3 even
+after the link is active again. This covers operations that sat behind the sweep and W beats that arrive after the
+ports open, because the link can become active in the same cycle as the ports open.
+
 Flush and CLFlush
 -----------------
 

@@ -207,6 +207,7 @@ package iny_pkg;
     wbuf_idx_t wbuf_idx;  // writes
     burst_t burst;  // writes
     logic inactive;  // address handshake before link activation: fail without a D2H message
+    logic epoch;  // link epoch at the address handshake
   } line_op_t;
 
   // DATA-ARRAY OPERATIONS (bank S3 to data bank)

@@ -8,6 +8,8 @@ module iny_axi_in_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic                          ports_open,
+    input logic                          link_active,
+    input logic                          link_epoch,
     input logic                          awready,
     input logic                          wvalid,
     input logic                          wready,
@@ -30,6 +32,7 @@ module iny_axi_in_chk
     input logic       [    NumBanks-1:0] read_valid,
     input logic       [    NumBanks-1:0] read_take,
     input line_op_t   [    NumBanks-1:0] read_head,
+    input line_op_t   [    NumBanks-1:0] read_lane_op,
     input logic                          write_push,
     input logic                          write_fail,
     input logic                          write_seg_valid,
@@ -40,6 +43,7 @@ module iny_axi_in_chk
     input logic       [    NumBanks-1:0] write_valid,
     input logic       [    NumBanks-1:0] write_take,
     input line_op_t   [    NumBanks-1:0] write_head,
+    input line_op_t   [    NumBanks-1:0] write_lane_op,
     input logic                          weak_issue,
     input logic                          weak_token_valid,
     input bank_t                         weak_token_bank,
@@ -289,6 +293,19 @@ module iny_axi_in_chk
   a_rlast_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready && rlast |-> rlast_count[rid] < r_count[rid]);
 
+  // RECOVERY
+  // An op accepted before the last link-down reaches its bank marked to fail, also when the link is
+  // already active again.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_stale
+    a_stale_read_fails :
+    assert property (@(posedge clk) disable iff (!rst_n) read_take[b] && link_active &&
+        (read_head[b].epoch != link_epoch) |-> read_lane_op[b].inactive);
+
+    a_stale_write_fails :
+    assert property (@(posedge clk) disable iff (!rst_n) write_take[b] && link_active &&
+        (write_head[b].epoch != link_epoch) |-> write_lane_op[b].inactive);
+  end
+
   // BURSTS
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !burst_done[done_burst] && !burst_free[done_burst]);
@@ -301,6 +318,8 @@ bind iny_axi_in iny_axi_in_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .ports_open      (csr.ports_open),
+    .link_active     (csr.link_active),
+    .link_epoch      (csr.link_epoch),
     .awready         (awready),
     .wvalid          (wvalid),
     .wready          (wready),
@@ -323,6 +342,7 @@ bind iny_axi_in iny_axi_in_chk #(
     .read_valid      (read_queue_valid),
     .read_take       (read_take),
     .read_head       (read_head),
+    .read_lane_op    (read_lane_op),
     .write_push      (write_push),
     .write_fail      (write_fail),
     .write_seg_valid (write_valid),
@@ -333,6 +353,7 @@ bind iny_axi_in iny_axi_in_chk #(
     .write_valid     (write_lane_valid),
     .write_take      (write_take),
     .write_head      (write_head),
+    .write_lane_op   (write_lane_op),
     .weak_issue      (ord.weak_issue[Port]),
     .weak_token_valid(weak_token_valid),
     .weak_token_bank (weak_token_bank),

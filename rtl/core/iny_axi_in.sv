@@ -59,12 +59,14 @@ module iny_axi_in
   line_addr_t read_line;
   rob_slot_t read_slot;
   logic read_inactive;
+  logic read_epoch;
 
   iny_axi_in_rd u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
       .ports_open    (csr.ports_open),
       .link_active   (csr.link_active),
+      .link_epoch    (csr.link_epoch),
       .arvalid       (arvalid),
       .arready       (arready),
       .arid          (arid),
@@ -86,6 +88,7 @@ module iny_axi_in
       .issue_line    (read_line),
       .issue_slot    (read_slot),
       .issue_inactive(read_inactive),
+      .issue_epoch   (read_epoch),
       .issue_ready   (read_ready)
   );
 
@@ -99,6 +102,7 @@ module iny_axi_in
   burst_t write_burst;
   axi_id_t write_id;
   logic write_inactive;
+  logic write_epoch;
   logic drop_valid;
   wbuf_idx_t drop_idx;
 
@@ -107,6 +111,7 @@ module iny_axi_in
       .rst_n          (rst_n),
       .ports_open     (csr.ports_open),
       .link_active    (csr.link_active),
+      .link_epoch     (csr.link_epoch),
       .awvalid        (awvalid),
       .awready        (awready),
       .awid           (awid),
@@ -146,7 +151,8 @@ module iny_axi_in
       .seg_wbuf_idx   (write_wbuf_idx),
       .seg_burst      (write_burst),
       .seg_id         (write_id),
-      .seg_inactive   (write_inactive)
+      .seg_inactive   (write_inactive),
+      .seg_epoch      (write_epoch)
   );
 
   // WRITE FENCE
@@ -184,7 +190,8 @@ module iny_axi_in
           rob_slot: '0,
           wbuf_idx: (write_class == WR_CLASS_FLUSH) ? '0 : write_wbuf_idx,
           burst: write_burst,
-          inactive: write_inactive
+          inactive: write_inactive,
+          epoch: write_epoch
       };
 
   assign write_bank = bank_of(write_line);
@@ -228,8 +235,18 @@ module iny_axi_in
           rob_slot: read_slot,
           wbuf_idx: '0,
           burst: '0,
-          inactive: read_inactive
+          inactive: read_inactive,
+          epoch: read_epoch
       };
+
+  // An op can wait in the port through a whole recovery, for example behind the sweep or for W beats
+  // that arrive after the ports open. It fails when it was accepted before the last link-down.
+  function automatic line_op_t lane_op(line_op_t op, logic epoch);
+    line_op_t result;
+    result = op;
+    result.inactive = op.inactive || (op.epoch != epoch);
+    return result;
+  endfunction
 
   // LANE QUEUES
   // Each bank has a read and a write queue, so an op that its bank holds back stops only the ops
@@ -246,6 +263,8 @@ module iny_axi_in
   logic [NumBanks-1:0] weak_head;
   line_op_t [NumBanks-1:0] read_head;
   line_op_t [NumBanks-1:0] write_head;
+  line_op_t [NumBanks-1:0] read_lane_op;
+  line_op_t [NumBanks-1:0] write_lane_op;
   logic weak_token_valid;
   bank_t weak_token_bank;
 
@@ -289,11 +308,13 @@ module iny_axi_in
         (!weak_head[b] || (weak_token_valid && (weak_token_bank == bank_t'(b))));
 
     assign lineop.valid[b][ReadLane] = read_queue_valid[b];
-    assign lineop.op[b][ReadLane] = read_head[b];
+    assign read_lane_op[b] = lane_op(read_head[b], csr.link_epoch);
+    assign lineop.op[b][ReadLane] = read_lane_op[b];
     assign read_take[b] = read_queue_valid[b] && lineop.ready[b][ReadLane];
 
     assign lineop.valid[b][WriteLane] = write_lane_valid[b];
-    assign lineop.op[b][WriteLane] = write_head[b];
+    assign write_lane_op[b] = lane_op(write_head[b], csr.link_epoch);
+    assign lineop.op[b][WriteLane] = write_lane_op[b];
     assign write_take[b] = write_lane_valid[b] && lineop.ready[b][WriteLane];
   end
 

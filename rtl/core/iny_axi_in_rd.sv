@@ -6,6 +6,7 @@ module iny_axi_in_rd
     input  logic                     rst_n,
     input  logic                     ports_open,
     input  logic                     link_active,
+    input  logic                     link_epoch,
     input  logic                     arvalid,
     output logic                     arready,
     input  axi_id_t                  arid,
@@ -27,6 +28,7 @@ module iny_axi_in_rd
     output line_addr_t               issue_line,
     output rob_slot_t                issue_slot,
     output logic                     issue_inactive,
+    output logic                     issue_epoch,
     input  logic                     issue_ready
 );
 
@@ -42,6 +44,7 @@ module iny_axi_in_rd
     logic [2:0]         size;
     logic [1:0]         kind;
     logic               inactive;
+    logic               epoch;
   } issue_entry_t;
 
   // beat walk of a burst, kept in the slot of its first line
@@ -75,7 +78,8 @@ module iny_axi_in_rd
           len: arlen,
           size: arsize,
           kind: arburst,
-          inactive: !link_active
+          inactive: !link_active,
+          epoch: link_epoch
       };
 
   iny_fifo #(
@@ -148,6 +152,7 @@ module iny_axi_in_rd
   end
 
   logic walk_inactive;
+  logic walk_epoch;
 
   always_ff @(posedge clk) begin
     if (issue_pop) begin
@@ -156,6 +161,7 @@ module iny_axi_in_rd
       walk_wrap_mask <= head_wrap_mask;
       walk_id <= issue_head.id;
       walk_inactive <= issue_head.inactive;
+      walk_epoch <= issue_head.epoch;
       walk_param <= '{
           offset: issue_head.addr[OffsetW-1:0],
           len: issue_head.len,
@@ -169,6 +175,7 @@ module iny_axi_in_rd
   end
 
   assign issue_inactive = walk_inactive;
+  assign issue_epoch = walk_epoch;
 
   // SLOT FREE LIST
   // Slots leave in R order per ID, which is not allocation order, so a free vector replaces the

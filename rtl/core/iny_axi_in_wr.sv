@@ -6,6 +6,7 @@ module iny_axi_in_wr
     input  logic                       rst_n,
     input  logic                       ports_open,
     input  logic                       link_active,
+    input  logic                       link_epoch,
     input  logic                       awvalid,
     output logic                       awready,
     input  axi_id_t                    awid,
@@ -44,6 +45,7 @@ module iny_axi_in_wr
     output wr_class_e                  seg_class,
     output wbuf_idx_t                  seg_wbuf_idx,
     output logic                       seg_inactive,
+    output logic                       seg_epoch,
     output burst_t                     seg_burst,
     output axi_id_t                    seg_id
 );
@@ -62,6 +64,7 @@ module iny_axi_in_wr
     logic [1:0]         kind;
     wr_class_e          wr_class;
     logic               inactive;
+    logic               epoch;
   } aw_entry_t;
 
   typedef struct packed {
@@ -77,6 +80,7 @@ module iny_axi_in_wr
     burst_t     burst;
     axi_id_t    id;
     logic       inactive;
+    logic       epoch;
   } seg_entry_t;
 
   // AW ACCEPT
@@ -97,7 +101,8 @@ module iny_axi_in_wr
           size: awsize,
           kind: awburst,
           wr_class: wr_class_e'(awuser),
-          inactive: !link_active
+          inactive: !link_active,
+          epoch: link_epoch
       };
 
   iny_fifo #(
@@ -312,6 +317,7 @@ module iny_axi_in_wr
   burst_t w_burst;
   axi_id_t w_id;
   logic w_inactive;
+  logic w_epoch;
 
   assign walk_pop = walk_not_empty && (!beat_active || (w_fire && beat_burst_last));
 
@@ -341,6 +347,7 @@ module iny_axi_in_wr
       w_burst <= walk_head.burst;
       w_id <= walk_head.aw.id;
       w_inactive <= walk_head.aw.inactive;
+      w_epoch <= walk_head.aw.epoch;
     end else if (w_fire && beat_carry) begin
       w_upper <= w_upper_next;
       w_upper_next <= w_upper_next + 1'b1;
@@ -479,7 +486,8 @@ module iny_axi_in_wr
           wbuf_idx: beat_idx,
           burst: w_burst,
           id: w_id,
-          inactive: w_inactive
+          inactive: w_inactive,
+          epoch: w_epoch
       };
 
   iny_fifo #(
@@ -507,5 +515,6 @@ module iny_axi_in_wr
   assign seg_burst = seg_head.burst;
   assign seg_id = seg_head.id;
   assign seg_inactive = seg_head.inactive;
+  assign seg_epoch = seg_head.epoch;
 
 endmodule

@@ -209,6 +209,7 @@ module iny_maint
   logic link_up_q;  // previous sample for the edge, starts high
   logic link_up_pin;  // STATUS.LINK_UP
   logic link_edge_seen;
+  logic link_epoch;
   logic [NumBanks-1:0][SweepW-1:0] sweep_set;
   logic [NumBanks-1:0] bank_swept;
   logic sweep_done;
@@ -250,6 +251,7 @@ module iny_maint
       link_up_q <= 1'b1;
       link_up_pin <= 1'b0;
       link_edge_seen <= 1'b0;
+      link_epoch <= 1'b0;
       sweep_set <= '0;
     end else begin
       link_up_q   <= link_up;
@@ -276,6 +278,7 @@ module iny_maint
           if (!link_up) begin
             recover_state <= RECOVER_SWEEP;
             link_edge_seen <= 1'b0;
+            link_epoch <= !link_epoch;
             sweep_set <= '0;
           end
         end
@@ -286,6 +289,7 @@ module iny_maint
 
   assign csr.ports_open  = (recover_state != RECOVER_SWEEP);
   assign csr.link_active = (recover_state == RECOVER_ACTIVE);
+  assign csr.link_epoch  = link_epoch;
 
   // TIMEOUT TICK
   logic [TickW-1:0] tick_count;
