@@ -160,7 +160,7 @@ the tests first drawn cannot reach the faults.
 | Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers bound D2H write data to 0.27 lines per cycle at the 550 ns mean write answer and 0.75 at 200 ns (Little's law, design review R9). Measured 21.5% and 30.9%. |
 | Mixed load, H2D half (target 80%) | Bounded by the same trackers in `mixed_bw`, because each fill with a dirty victim needs one (measured 39.9%). `mixed_wr_200` reaches 40.0% with its bound far higher, and what limits it has not been traced. |
 | Snoop latency of 42 cycles with no fill pending in `go_snoop_r3_2` | Same-set snoops arriving every 2 to 4 cycles queue in one bank's snoop FIFO behind each other. The 99.9th percentile (58 cycles) stays under 64. |
-| `reset_traffic_1` fails (listed in `dv/tests/known_failures.txt`) | After the link-down recovery at cycle 20600, snoop data, DirtyEvict data and read data of several lines differ from the model, and the host memory image differs at the end. Seed 2 and the single-reset tests pass. The cause is not yet found, so data corruption after a link-down under traffic is possible. |
+| Link epoch | Operations accepted before a link-down fail by a one-bit link epoch, so an operation held in its port through two link-downs in a row would be served. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
 | Write-tracker timeouts in bulk | Timeout answers share the write trackers' two retire lanes, so if 32 trackers of one half time out on one tick, the last answer can come later than 8 x TIMEOUT_TICK + 16 cycles. |
 | PROTOCOL errors from the H2D demultiplexer | They log address 0 even when the CQID names a busy tracker. |
