@@ -168,7 +168,7 @@ the tests first drawn cannot reach the faults.
 | Fill reuse | A reused read tracker's request waits until the data bank has read the old fill entry. This relies on every normal install with data reading its fill entry, which an assertion checks. |
 | Timing | `make synth` gives -43 ps worst setup slack, on the data-array address nets that fan out to 48 macros without buffers. They were not restructured in the RTL, and the one synthesis run took 45 minutes. Hold is -65 ps with an ideal clock. |
 | `make pnr` | Not built. The full build is 834,931 cells, past what routes in one run, so layout must run unit by unit or at reduced size. |
-| CI run length | The last `.ci/run` on a clean clone took about 65 minutes on an 8-core machine shared with other builds: 24 minutes for lint, test and elab, then about 40 minutes for `make mutants` with 2 jobs. This is over the hour aimed at, and the mutant builds are most of it. |
+| CI run length | The last `.ci/run` on a clean clone took about 65 minutes on an 8-core machine shared with other builds: 24 minutes for lint, test and elab, then 43 minutes for `make mutants` with 2 jobs. This is over the hour aimed at, and the mutant builds are most of it. |
 | `make coverage`, `make formal` | Not built as make targets. Each fails with a plain message. |
 | `iny_perf_mon` | It reaches the tag banks' replay ports by hierarchical name and assumes four banks. Its means cover the whole run, not the bandwidth window. |
 | Synthesis front end | The flow's `--keep-hierarchy` read of this yosys-slang drops real drivers of interface-array modport outputs, so `syn/canonicalize.tcl` reads the design again, flat, through the flow's own canonicalize hook. |
