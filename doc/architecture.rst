@@ -323,10 +323,17 @@ The AXI ports open when the sweep ends and answer SLVERR until the link is activ
 first rising edge of ``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the
 block alone therefore needs the link to retrain. APB stays open whenever ``rst_n`` is high.
 
-Each line operation carries the ``link_epoch`` of its address handshake, and the epoch toggles at every link-down. An
-operation whose epoch is not the current one is marked inactive when it leaves its port lane, so it fails at S3 even
-after the link is active again. This covers operations that sat behind the sweep and W beats that arrive after the
-ports open, because the link can become active in the same cycle as the ports open.
+Maintenance pulses ``link_down`` in the first cycle of recovery after a link-down, and each port marks every
+operation it holds at that edge as stale. A stale operation leaves its port marked inactive, so it fails at S3 even
+when the link is active again by then. This covers operations that sat behind the sweep and W beats that arrive after
+the ports open, because the link can become active in the same cycle as the ports open. The mark is kept per
+operation, so a second link-down changes nothing for an operation that is already stale.
+
+- The queues of a port (AR, AW, W walker, line and lane queues) are FIFOs, and the operations present at a link-down
+  are always the oldest ones. Each queue therefore keeps a stale count instead of a bit per entry. The count is loaded
+  with the occupancy at the link-down and counts down as the head leaves, and the head is stale while it is nonzero.
+- The AR line walker and the W beat walker each keep a stale bit for the burst they walk. It is set at the link-down
+  and loaded from the queue head with the next burst.
 
 Flush and CLFlush
 -----------------
@@ -372,6 +379,11 @@ word inverted in seven bits (syndrome 0x7F), which no single or double error pro
 write and reads back as poison rather than as an error. The decoder has its own stage, and a line read counts once in
 ECC_CORRECTED or ECC_UNCORRECTABLE. A line that carries the poison mark counts in neither, even when one of its words
 also shows an error.
+
+Every bank has its own error lane into the error log, driven from a register one cycle after the decoder reports a
+double-bit error. No event waits for a shared lane, so a storm in all four banks at once is counted in full. When
+several lanes report in one cycle, the first-error record takes the lowest lane. Corrected errors are counted from a per-bank vector in the
+same way.
 
 ECC injection is applied at the array write. ``iny_data`` registers the ``ECC_INJECT`` fields and the decoded
 576-bit flip mask, compares the location with the write each bank holds in its merge stage, and grants the arming to

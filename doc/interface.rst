@@ -1197,6 +1197,9 @@ The data array keeps SECDED per 64-bit word.
   host carries ``d2h_data_poison``. A partial write merged into such a line
   stores it poisoned.
 - Both classes count once per line read, whatever the number of words hit.
+  Every such read is counted, also when all four banks find an error in the
+  same cycle and keep doing so cycle after cycle. A count stops only at the
+  saturation value of its ``ERR_COUNT`` register.
 - A line stored poisoned (from H2D Data, or by a partial write into a line
   with a double-bit error) counts in neither class when it is read.
 
@@ -1294,6 +1297,14 @@ the time its line operations reach the cache, so a burst accepted before
 activation fails even when it is looked up afterwards. Only a burst whose
 address handshake falls in the window given under `Recovery timing`_ may
 take either outcome.
+
+A burst whose address handshake comes before the first cycle of recovery
+after a link-down completes with SLVERR on every line operation that has not
+completed by that cycle.
+This holds however long the operation waits in its port and however many
+link-downs and activations pass in that time. Lines that completed before
+recovery started keep their result, so a read burst cut by a link-down can
+return OKAY beats followed by SLVERR beats.
 
 APB is open whenever ``rst_n`` is high, including during recovery and in the
 first cycle after reset.
