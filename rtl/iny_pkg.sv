@@ -93,12 +93,12 @@ package iny_pkg;
   localparam int unsigned CmplSrcWb = NumBanks;  // completions: banks 0..3, two write-tracker lanes, maintenance
   localparam int unsigned CmplSrcMaint = NumBanks + 2;
   localparam int unsigned NumCmplSrc = NumBanks + 3;
-  localparam int unsigned ErrSrcData = 0;
-  localparam int unsigned ErrSrcH2d = 1;
-  localparam int unsigned ErrSrcMshr = 2;
-  localparam int unsigned ErrSrcWb = 3;
-  localparam int unsigned ErrSrcSnp = 4;  // carries a UQID in its tag
-  localparam int unsigned NumErrSrc = 5;
+  localparam int unsigned ErrSrcData = 0;  // one lane per data bank
+  localparam int unsigned ErrSrcH2d = NumBanks;
+  localparam int unsigned ErrSrcMshr = NumBanks + 1;
+  localparam int unsigned ErrSrcWb = NumBanks + 2;
+  localparam int unsigned ErrSrcSnp = NumBanks + 3;  // carries a UQID in its tag
+  localparam int unsigned NumErrSrc = NumBanks + 4;
 
   // CQID MAP
   localparam int unsigned CqidWrBase = 256;

@@ -1,4 +1,4 @@
-// Assertions for the ECC injection across the data banks of iny_data.
+// Assertions for the ECC injection and the ECC error lanes of iny_data.
 module iny_data_inject_chk
   import iny_pkg::*;
 #(
@@ -6,12 +6,16 @@ module iny_data_inject_chk
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    input ecc_inject_t                      ctrl,                    // register value as written
+    input ecc_inject_t                      ctrl,                     // register value as written
     input logic        [      NumBanks-1:0] inject_ready,
-    input logic        [    ArrayAddrW-1:0] inject_addr [NumBanks],
+    input logic        [    ArrayAddrW-1:0] inject_addr [ NumBanks],
     input logic        [      NumBanks-1:0] inject_grant,
     input logic        [StoredLineBits-1:0] inject_flip,
-    input logic        [      NumBanks-1:0] ecc_injected
+    input logic        [      NumBanks-1:0] ecc_injected,
+    input logic        [      NumBanks-1:0] ecc_error,
+    input line_addr_t                       ecc_line    [ NumBanks],
+    input logic        [     NumErrSrc-1:0] err_valid,
+    input err_event_t                       err         [NumErrSrc]
 );
 
   // ARMING
@@ -93,6 +97,25 @@ module iny_data_inject_chk
       ctrl_seen.bit_b
   )]);
 
+  // ERROR LANES
+  // Every uncorrectable read shows on its bank's lane the next cycle, so none can be dropped.
+  line_addr_t error_line[NumBanks];
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (ecc_error[bank]) error_line[bank] <= ecc_line[bank];
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lane
+    a_ecc_error_logged :
+    assert property (@(posedge clk) disable iff (!rst_n) ecc_error[bank] |=> err_valid[ErrSrcData+bank] &&
+        (err[ErrSrcData+bank].err_class == ERR_ECC_UNCORRECTABLE) && (err[ErrSrcData+bank].line == error_line[bank]));
+
+    a_ecc_lane_source :
+    assert property (@(posedge clk) disable iff (!rst_n) err_valid[ErrSrcData+bank] |-> $past(ecc_error[bank]));
+  end
+
 endmodule
 
 bind iny_data iny_data_inject_chk #(
@@ -105,5 +128,9 @@ bind iny_data iny_data_inject_chk #(
     .inject_addr (bank_inject_addr),
     .inject_grant(inject_grant),
     .inject_flip (inject_flip),
-    .ecc_injected(ecc_injected)
+    .ecc_injected(ecc_injected),
+    .ecc_error   (bank_ecc_error),
+    .ecc_line    (bank_ecc_line),
+    .err_valid   (events.err_valid),
+    .err         (events.err)
 );

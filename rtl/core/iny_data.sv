@@ -15,7 +15,6 @@ module iny_data
 );
 
   localparam int unsigned IdxW = RobW;
-  localparam int unsigned ErrCountW = 4;  // pending uncorrectable events per bank
   localparam int unsigned ArrayAddrW = SetW + WayW;
 
   if (WrTrkW > IdxW || SnpTrkW > IdxW) begin : g_bad_idx
@@ -287,67 +286,28 @@ module iny_data
   end
 
   // ECC EVENTS
-  // Uncorrectable events wait per bank for the single error lane. A bank keeps the line of its
-  // oldest waiting event only, and the count saturates, because the error log records the first
-  // address and the counts matter only up to an error storm.
-  logic       [ErrCountW-1:0] err_pending [NumBanks];
-  line_addr_t                 err_line    [NumBanks];
-  logic       [ NumBanks-1:0] err_request;
-  logic       [ NumBanks-1:0] err_grant;
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_err
-    logic taken;
-    logic empty_after;
-
-    assign err_request[bank] = (err_pending[bank] != '0);
-    assign taken = err_grant[bank];
-    assign empty_after = (err_pending[bank] == '0) || (taken && (err_pending[bank] == ErrCountW'(1)));
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        err_pending[bank] <= '0;
-      end else if (bank_ecc_error[bank] && !taken) begin
-        if (err_pending[bank] != '1) err_pending[bank] <= err_pending[bank] + 1'b1;
-      end else if (!bank_ecc_error[bank] && taken) begin
-        err_pending[bank] <= err_pending[bank] - 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (bank_ecc_error[bank] && empty_after) err_line[bank] <= bank_ecc_line[bank];
-    end
-  end
-
-  iny_rr_arb #(
-      .Width(NumBanks)
-  ) u_err_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(err_request),
-      .advance(1'b1),
-      .grant  (err_grant)
-  );
-
-  logic                      err_valid;
-  err_event_t                err_event;
+  // Each bank drives its own error lane, so an uncorrectable event never waits and none is lost
+  // when several banks report every cycle.
+  logic       [NumBanks-1:0] err_valid;
+  err_event_t                err_event     [NumBanks];
   logic       [NumBanks-1:0] ecc_corrected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ecc_corrected <= '0;
-      err_valid     <= 1'b0;
+      err_valid     <= '0;
     end else begin
       ecc_corrected <= bank_ecc_corrected;
-      err_valid     <= |err_request;
+      err_valid     <= bank_ecc_error;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (err_grant[bank]) begin
-        err_event.err_class <= ERR_ECC_UNCORRECTABLE;
-        err_event.tag       <= '0;
-        err_event.line      <= err_line[bank];
+      if (bank_ecc_error[bank]) begin
+        err_event[bank].err_class <= ERR_ECC_UNCORRECTABLE;
+        err_event[bank].tag       <= '0;
+        err_event[bank].line      <= bank_ecc_line[bank];
       end
     end
   end
@@ -411,7 +371,9 @@ module iny_data
 
   assign events.ecc_corrected = ecc_corrected;
   assign events.ecc_injected = ecc_injected;
-  assign events.err_valid[ErrSrcData] = err_valid;
-  assign events.err[ErrSrcData] = err_event;
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_err_lane
+    assign events.err_valid[ErrSrcData+bank] = err_valid[bank];
+    assign events.err[ErrSrcData+bank] = err_event[bank];
+  end
 
 endmodule
