@@ -150,8 +150,15 @@ Read return
 ^^^^^^^^^^^
 
 R is returned in order per ID and interleaved between IDs at burst granularity. The 128 reorder slots are handed out
-from a free vector, lowest first, because slots come back in R order per ID. Each ID links its slots in AR order, and
-the slot of a burst's first line also holds the beat walk of that burst (start offset, length, size, burst type).
+from a free vector, lowest first, because slots come back in R order per ID. Each ID links its slots in AR order. The
+beat walk of a burst (start offset, length, size, burst type) is written to a register file at the slot of its first
+line, and copied to a register of its ID when that line becomes the head of the ID. The copy arrives one cycle after
+the head moves, and a pick of the ID in that cycle takes the walk from the register-file read port. Each ID also keeps
+a copy of the filled bit of its head slot, which is set by a compare of the returning slot against the 16 heads. The
+ID select therefore reads no per-slot array.
+
+The write side keeps the done bit of the head burst of each ID in the same way, so the B select reads no per-burst
+array either.
 
 An ID is ready when the first line of its oldest burst has arrived. A round-robin pick among ready IDs starts a
 burst, and the beat walker then returns that whole burst before it picks again. A later line of the burst that has not
@@ -371,6 +378,10 @@ Memories
      - 64 x 512
      - ``iny_sram_1p``
 
+Each AXI port has three ``iny_rf_1r1w`` arrays of its own: the reorder buffer (128 x 512, 16 fakeregfile_64x64), the
+beat walks of read bursts (128 x 23, two) and the write buffer with its strobes (32 x 576, nine). The widest address
+fan-out from one register is the reorder-buffer write slot, which drives the 16 reorder macros.
+
 Data array ECC
 --------------
 
@@ -382,8 +393,8 @@ also shows an error.
 
 Every bank has its own error lane into the error log, driven from a register one cycle after the decoder reports a
 double-bit error. No event waits for a shared lane, so a storm in all four banks at once is counted in full. When
-several lanes report in one cycle, the first-error record takes the lowest lane. Corrected errors are counted from a per-bank vector in the
-same way.
+several lanes report in one cycle, the first-error record takes the lowest lane. Corrected errors are counted from a
+per-bank vector in the same way.
 
 ECC injection is applied at the array write. ``iny_data`` registers the ``ECC_INJECT`` fields and the decoded
 576-bit flip mask, compares the location with the write each bank holds in its merge stage, and grants the arming to

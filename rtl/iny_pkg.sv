@@ -206,8 +206,7 @@ package iny_pkg;
     rob_slot_t rob_slot;  // reads
     wbuf_idx_t wbuf_idx;  // writes
     burst_t burst;  // writes
-    logic inactive;  // address handshake before link activation: fail without a D2H message
-    logic epoch;  // link epoch at the address handshake
+    logic inactive;  // accepted before link activation or stale from a link-down: fail without a D2H message
   } line_op_t;
 
   // DATA-ARRAY OPERATIONS (bank S3 to data bank)
@@ -439,6 +438,16 @@ package iny_pkg;
 
   function automatic cqid_t wr_cqid(wr_trk_t wr_trk);
     return cqid_t'(CqidWrBase) + cqid_t'(wr_trk);
+  endfunction
+
+  // One-hot grant over all AXI IDs to the ID it selects.
+  function automatic axi_id_t id_of_grant(logic [(1<<AxiIdW)-1:0] grant);
+    axi_id_t id;
+    id = '0;
+    for (int index = 0; index < (1 << AxiIdW); index++) begin
+      if (grant[index]) id |= axi_id_t'(index);
+    end
+    return id;
   endfunction
 
 endpackage

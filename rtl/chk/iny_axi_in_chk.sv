@@ -2,14 +2,16 @@
 module iny_axi_in_chk
   import iny_pkg::*;
 #(
-    parameter  int unsigned LaneDepth   = 4,
+    parameter int unsigned LaneDepth = 4,
+    parameter int unsigned WalkParamW = 10 + AxiLenW + 5,  // beat walk: offset, len, size, burst type
     localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1)
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          ports_open,
     input logic                          link_active,
-    input logic                          link_epoch,
+    input logic                          link_down,
+    input logic                          awvalid,
     input logic                          awready,
     input logic                          wvalid,
     input logic                          wready,
@@ -72,7 +74,16 @@ module iny_axi_in_chk
     input rob_slot_t                     walk_slot,
     input logic                          r_load,
     input axi_id_t                       r_load_id,
-    input rob_slot_t                     r_load_slot,
+    input rob_slot_t                     id_head         [1<<AxiIdW],
+    input logic       [ (1<<AxiIdW)-1:0] id_busy,
+    input logic       [ (1<<AxiIdW)-1:0] head_filled,
+    input logic       [  WalkParamW-1:0] walk_param,
+    input logic       [  WalkParamW-1:0] r_load_param,
+    input logic                          open_go,
+    input burst_t                        open_burst,
+    input burst_t                        list_head       [1<<AxiIdW],
+    input logic       [ (1<<AxiIdW)-1:0] list_busy,
+    input logic       [ (1<<AxiIdW)-1:0] head_done,
     input logic                          done_valid,
     input burst_t                        done_burst,
     input logic       [WrBurstDepth-1:0] burst_done,
@@ -288,22 +299,90 @@ module iny_axi_in_chk
   assert property (@(posedge clk) disable iff (!rst_n) r_load |-> r_count[r_load_id] < walk_count[r_load_id]);
 
   a_r_order :
-  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> slot_burst[r_load_slot] == r_count[r_load_id]);
+  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> slot_burst[id_head[r_load_id]] == r_count[r_load_id]);
+
+  // The beat walk loaded for R is the one recorded with the first line of the burst.
+  logic [WalkParamW-1:0] slot_param[RobDepth];
+
+  always_ff @(posedge clk) begin
+    if (walk_take && walk_first) slot_param[walk_slot] <= walk_param;
+  end
+
+  a_r_param :
+  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> r_load_param == slot_param[id_head[r_load_id]]);
+
+  // HEAD MIRRORS
+  for (genvar id = 0; id < NumIds; id++) begin : g_head
+    a_head_filled :
+    assert property (@(posedge clk) disable iff (!rst_n) id_busy[id] |-> head_filled[id] == rob_filled[id_head[id]]);
+
+    a_head_done :
+    assert property (@(posedge clk) disable iff (!rst_n) list_busy[id] |-> head_done[id] == burst_done[list_head[id]]);
+  end
 
   a_rlast_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready && rlast |-> rlast_count[rid] < r_count[rid]);
 
   // RECOVERY
-  // An op accepted before the last link-down reaches its bank marked to fail, also when the link is
-  // already active again.
+  // Link-downs are counted, and every burst keeps the count seen at its address handshake, in AR
+  // order through the line walker to its reorder slots and in AW order to its burst slot. An op
+  // whose burst saw an older count must reach its bank marked to fail.
+  localparam int unsigned SeqW = 3;  // above the AR and AW queue depths plus the walkers
+
+  count_t downs;
+  count_t ar_downs[1<<SeqW];
+  count_t aw_downs[1<<SeqW];
+  count_t walk_downs;
+  count_t slot_downs[RobDepth];
+  count_t burst_downs[WrBurstDepth];
+  logic [SeqW-1:0] ar_seq;
+  logic [SeqW-1:0] walk_seq;
+  logic [SeqW-1:0] aw_seq;
+  logic [SeqW-1:0] open_seq;
+  count_t first_downs;
+
+  assign first_downs = ar_downs[walk_seq];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      downs <= '0;
+      ar_seq <= '0;
+      walk_seq <= '0;
+      aw_seq <= '0;
+      open_seq <= '0;
+    end else begin
+      if (link_down) downs <= downs + 1'b1;
+      if (arvalid && arready) ar_seq <= ar_seq + 1'b1;
+      if (walk_take && walk_first) walk_seq <= walk_seq + 1'b1;
+      if (awvalid && awready) aw_seq <= aw_seq + 1'b1;
+      if (open_go) open_seq <= open_seq + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arvalid && arready) ar_downs[ar_seq] <= downs;
+    if (awvalid && awready) aw_downs[aw_seq] <= downs;
+    if (walk_take && walk_first) walk_downs <= first_downs;
+    if (walk_take) slot_downs[walk_slot] <= walk_first ? first_downs : walk_downs;
+    if (open_go) burst_downs[open_burst] <= aw_downs[open_seq];
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_stale
     a_stale_read_fails :
     assert property (@(posedge clk) disable iff (!rst_n) read_take[b] && link_active &&
-        (read_head[b].epoch != link_epoch) |-> read_lane_op[b].inactive);
+        (slot_downs[read_head[b].rob_slot] != downs) |-> read_lane_op[b].inactive);
+
+    a_fresh_read_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) read_take[b] &&
+        (slot_downs[read_head[b].rob_slot] == downs) |-> read_lane_op[b].inactive == read_head[b].inactive);
 
     a_stale_write_fails :
     assert property (@(posedge clk) disable iff (!rst_n) write_take[b] && link_active &&
-        (write_head[b].epoch != link_epoch) |-> write_lane_op[b].inactive);
+        (burst_downs[write_head[b].burst] != downs) |-> write_lane_op[b].inactive);
+
+    a_fresh_write_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) write_take[b] &&
+        (burst_downs[write_head[b].burst] == downs) |-> write_lane_op[b].inactive == write_head[b].inactive);
   end
 
   // BURSTS
@@ -319,7 +398,8 @@ bind iny_axi_in iny_axi_in_chk #(
     .rst_n           (rst_n),
     .ports_open      (csr.ports_open),
     .link_active     (csr.link_active),
-    .link_epoch      (csr.link_epoch),
+    .link_down       (csr.link_down),
+    .awvalid         (awvalid),
     .awready         (awready),
     .wvalid          (wvalid),
     .wready          (wready),
@@ -382,7 +462,16 @@ bind iny_axi_in iny_axi_in_chk #(
     .walk_slot       (u_rd.slot_pick),
     .r_load          (u_rd.beat_load),
     .r_load_id       (u_rd.grant_id),
-    .r_load_slot     (u_rd.grant_slot),
+    .id_head         (u_rd.id_head),
+    .id_busy         (u_rd.id_busy),
+    .head_filled     (u_rd.head_filled),
+    .walk_param      (u_rd.walk_param),
+    .r_load_param    (u_rd.grant_param),
+    .open_go         (u_wr.open_go),
+    .open_burst      (u_wr.burst_alloc),
+    .list_head       (u_wr.list_head),
+    .list_busy       (u_wr.list_busy),
+    .head_done       (u_wr.head_done),
     .done_valid      (ord.done_valid[Port]),
     .done_burst      (ord.done_burst[Port]),
     .burst_done      (u_wr.burst_done),

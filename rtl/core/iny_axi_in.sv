@@ -59,14 +59,13 @@ module iny_axi_in
   line_addr_t read_line;
   rob_slot_t read_slot;
   logic read_inactive;
-  logic read_epoch;
 
   iny_axi_in_rd u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
       .ports_open    (csr.ports_open),
       .link_active   (csr.link_active),
-      .link_epoch    (csr.link_epoch),
+      .link_down     (csr.link_down),
       .arvalid       (arvalid),
       .arready       (arready),
       .arid          (arid),
@@ -88,7 +87,6 @@ module iny_axi_in
       .issue_line    (read_line),
       .issue_slot    (read_slot),
       .issue_inactive(read_inactive),
-      .issue_epoch   (read_epoch),
       .issue_ready   (read_ready)
   );
 
@@ -102,7 +100,6 @@ module iny_axi_in
   burst_t write_burst;
   axi_id_t write_id;
   logic write_inactive;
-  logic write_epoch;
   logic drop_valid;
   wbuf_idx_t drop_idx;
 
@@ -111,7 +108,7 @@ module iny_axi_in
       .rst_n          (rst_n),
       .ports_open     (csr.ports_open),
       .link_active    (csr.link_active),
-      .link_epoch     (csr.link_epoch),
+      .link_down      (csr.link_down),
       .awvalid        (awvalid),
       .awready        (awready),
       .awid           (awid),
@@ -151,8 +148,7 @@ module iny_axi_in
       .seg_wbuf_idx   (write_wbuf_idx),
       .seg_burst      (write_burst),
       .seg_id         (write_id),
-      .seg_inactive   (write_inactive),
-      .seg_epoch      (write_epoch)
+      .seg_inactive   (write_inactive)
   );
 
   // WRITE FENCE
@@ -190,8 +186,7 @@ module iny_axi_in
           rob_slot: '0,
           wbuf_idx: (write_class == WR_CLASS_FLUSH) ? '0 : write_wbuf_idx,
           burst: write_burst,
-          inactive: write_inactive,
-          epoch: write_epoch
+          inactive: write_inactive
       };
 
   assign write_bank = bank_of(write_line);
@@ -235,18 +230,8 @@ module iny_axi_in
           rob_slot: read_slot,
           wbuf_idx: '0,
           burst: '0,
-          inactive: read_inactive,
-          epoch: read_epoch
+          inactive: read_inactive
       };
-
-  // An op can wait in the port through a whole recovery, for example behind the sweep or for W beats
-  // that arrive after the ports open. It fails when it was accepted before the last link-down.
-  function automatic line_op_t lane_op(line_op_t op, logic epoch);
-    line_op_t result;
-    result = op;
-    result.inactive = op.inactive || (op.epoch != epoch);
-    return result;
-  endfunction
 
   // LANE QUEUES
   // Each bank has a read and a write queue, so an op that its bank holds back stops only the ops
@@ -254,6 +239,7 @@ module iny_axi_in
   // AW order.
   localparam int unsigned ReadLane = 2 * Port;
   localparam int unsigned WriteLane = 2 * Port + 1;
+  localparam int unsigned LaneCountW = $clog2(LaneDepth + 1);
 
   logic [NumBanks-1:0] read_queue_valid;
   logic [NumBanks-1:0] read_take;
@@ -265,25 +251,35 @@ module iny_axi_in
   line_op_t [NumBanks-1:0] write_head;
   line_op_t [NumBanks-1:0] read_lane_op;
   line_op_t [NumBanks-1:0] write_lane_op;
+  logic [NumBanks-1:0][LaneCountW-1:0] read_count;
+  logic [NumBanks-1:0][LaneCountW-1:0] write_count;
   logic weak_token_valid;
   bank_t weak_token_bank;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic read_push;
+    logic write_lane_push;
+    logic [LaneCountW-1:0] read_stale;
+    logic [LaneCountW-1:0] write_stale;
+    line_op_t read_marked;
+    line_op_t write_marked;
+
+    assign read_push = read_valid && read_ready && (read_bank == bank_t'(b));
+    assign write_lane_push = write_push && (write_bank == bank_t'(b));
+
     iny_fifo #(
         .Depth(LaneDepth),
         .Width($bits(line_op_t))
     ) u_read_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (read_valid && read_ready && (read_bank == bank_t'(b))),
+        .push     (read_push),
         .push_data(read_op),
         .pop      (read_take[b]),
         .head     (read_head[b]),
         .not_empty(read_queue_valid[b]),
         .full     (read_queue_full[b]),
-        /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .count    (read_count[b])
     );
 
     iny_fifo #(
@@ -292,28 +288,49 @@ module iny_axi_in
     ) u_write_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (write_push && (write_bank == bank_t'(b))),
+        .push     (write_lane_push),
         .push_data(write_op),
         .pop      (write_take[b]),
         .head     (write_head[b]),
         .not_empty(write_queue_valid[b]),
         .full     (write_queue_full[b]),
-        /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .count    (write_count[b])
     );
+
+    // Every op held at a link-down fails, however many link-downs pass before it leaves. The ops
+    // present are the oldest of the queue, so a stale count at the head replaces a flag per entry.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_stale  <= '0;
+        write_stale <= '0;
+      end else if (csr.link_down) begin
+        read_stale  <= read_count[b] + LaneCountW'(read_push) - LaneCountW'(read_take[b]);
+        write_stale <= write_count[b] + LaneCountW'(write_lane_push) - LaneCountW'(write_take[b]);
+      end else begin
+        if (read_take[b] && (read_stale != '0)) read_stale <= read_stale - 1'b1;
+        if (write_take[b] && (write_stale != '0)) write_stale <= write_stale - 1'b1;
+      end
+    end
+
+    always_comb begin
+      read_marked = read_head[b];
+      read_marked.inactive = read_head[b].inactive || (read_stale != '0);
+      write_marked = write_head[b];
+      write_marked.inactive = write_head[b].inactive || (write_stale != '0);
+    end
+
+    assign read_lane_op[b] = read_marked;
+    assign write_lane_op[b] = write_marked;
 
     assign weak_head[b] = write_queue_valid[b] && (write_head[b].kind == LOP_WR_WEAK);
     assign write_lane_valid[b] = write_queue_valid[b] &&
         (!weak_head[b] || (weak_token_valid && (weak_token_bank == bank_t'(b))));
 
     assign lineop.valid[b][ReadLane] = read_queue_valid[b];
-    assign read_lane_op[b] = lane_op(read_head[b], csr.link_epoch);
     assign lineop.op[b][ReadLane] = read_lane_op[b];
     assign read_take[b] = read_queue_valid[b] && lineop.ready[b][ReadLane];
 
     assign lineop.valid[b][WriteLane] = write_lane_valid[b];
-    assign write_lane_op[b] = lane_op(write_head[b], csr.link_epoch);
     assign lineop.op[b][WriteLane] = write_lane_op[b];
     assign write_take[b] = write_lane_valid[b] && lineop.ready[b][WriteLane];
   end

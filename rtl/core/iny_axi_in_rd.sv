@@ -6,7 +6,7 @@ module iny_axi_in_rd
     input  logic                     rst_n,
     input  logic                     ports_open,
     input  logic                     link_active,
-    input  logic                     link_epoch,
+    input  logic                     link_down,
     input  logic                     arvalid,
     output logic                     arready,
     input  axi_id_t                  arid,
@@ -28,7 +28,6 @@ module iny_axi_in_rd
     output line_addr_t               issue_line,
     output rob_slot_t                issue_slot,
     output logic                     issue_inactive,
-    output logic                     issue_epoch,
     input  logic                     issue_ready
 );
 
@@ -36,6 +35,7 @@ module iny_axi_in_rd
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OffsetW = 10;
   localparam int unsigned NumIds = 1 << AxiIdW;
+  localparam int unsigned IssueCountW = $clog2(IssueDepth + 1);
 
   typedef struct packed {
     axi_id_t            id;
@@ -44,7 +44,6 @@ module iny_axi_in_rd
     logic [2:0]         size;
     logic [1:0]         kind;
     logic               inactive;
-    logic               epoch;
   } issue_entry_t;
 
   // beat walk of a burst, kept in the slot of its first line
@@ -69,6 +68,9 @@ module iny_axi_in_rd
   logic issue_full;
   logic issue_pop;
   logic ar_fire;
+  logic [IssueCountW-1:0] issue_count;
+  logic [IssueCountW-1:0] issue_stale;
+  logic issue_head_inactive;
 
   assign arready = ports_open && !issue_full;
   assign ar_fire = arvalid && arready;
@@ -78,8 +80,7 @@ module iny_axi_in_rd
           len: arlen,
           size: arsize,
           kind: arburst,
-          inactive: !link_active,
-          epoch: link_epoch
+          inactive: !link_active
       };
 
   iny_fifo #(
@@ -94,10 +95,23 @@ module iny_axi_in_rd
       .head     (issue_head),
       .not_empty(issue_not_empty),
       .full     (issue_full),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (issue_count)
   );
+
+  // STALE MARKING
+  // Entries present at a link-down are always the oldest, so a count of stale entries at the head
+  // stands in for a flag per entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_stale <= '0;
+    end else if (link_down) begin
+      issue_stale <= issue_count + IssueCountW'(ar_fire) - IssueCountW'(issue_pop);
+    end else if (issue_pop && (issue_stale != '0)) begin
+      issue_stale <= issue_stale - 1'b1;
+    end
+  end
+
+  assign issue_head_inactive = issue_head.inactive || (issue_stale != '0);
 
   // LINE WALKER
   burst_lines_t head_lines;
@@ -152,7 +166,16 @@ module iny_axi_in_rd
   end
 
   logic walk_inactive;
-  logic walk_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_inactive <= 1'b0;
+    end else if (link_down) begin
+      walk_inactive <= 1'b1;
+    end else if (issue_pop) begin
+      walk_inactive <= issue_head_inactive;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (issue_pop) begin
@@ -160,8 +183,6 @@ module iny_axi_in_rd
       walk_left <= head_lines;
       walk_wrap_mask <= head_wrap_mask;
       walk_id <= issue_head.id;
-      walk_inactive <= issue_head.inactive;
-      walk_epoch <= issue_head.epoch;
       walk_param <= '{
           offset: issue_head.addr[OffsetW-1:0],
           len: issue_head.len,
@@ -175,7 +196,6 @@ module iny_axi_in_rd
   end
 
   assign issue_inactive = walk_inactive;
-  assign issue_epoch = walk_epoch;
 
   // SLOT FREE LIST
   // Slots leave in R order per ID, which is not allocation order, so a free vector replaces the
@@ -207,18 +227,21 @@ module iny_axi_in_rd
 
   // PER-ID SLOT LISTS
   // Each ID links its slots in AR order. The head of an ID that is not being returned is always
-  // the first line of a burst, whose slot holds the beat walk of that burst.
+  // the first line of a burst.
   logic [NumIds-1:0] id_busy;
   rob_slot_t id_head[NumIds];
   rob_slot_t id_tail[NumIds];
   rob_slot_t slot_next[RobDepth];
-  walk_param_t slot_param[RobDepth];
+  rob_slot_t head_next;
   axi_id_t cur_id;
   logic pop_last;
   logic push_link;
+  logic head_advance;
 
-  assign pop_last  = line_free && (id_head[cur_id] == id_tail[cur_id]);
+  assign pop_last = line_free && (id_head[cur_id] == id_tail[cur_id]);
   assign push_link = issue_take && id_busy[walk_id] && !(pop_last && (cur_id == walk_id));
+  assign head_next = slot_next[cur_slot];
+  assign head_advance = line_free && !pop_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,7 +253,7 @@ module iny_axi_in_rd
   end
 
   always_ff @(posedge clk) begin
-    if (line_free && !pop_last) id_head[cur_id] <= slot_next[id_head[cur_id]];
+    if (head_advance) id_head[cur_id] <= head_next;
     if (issue_take) begin
       id_tail[walk_id] <= slot_pick;
       if (!push_link) id_head[walk_id] <= slot_pick;
@@ -239,12 +262,14 @@ module iny_axi_in_rd
 
   always_ff @(posedge clk) begin
     if (push_link) slot_next[id_tail[walk_id]] <= slot_pick;
-    if (issue_take && walk_first) slot_param[slot_pick] <= walk_param;
   end
 
   // REORDER BUFFER
+  // head_filled mirrors the filled bit of each ID's head slot, so the ID select needs no read of
+  // the per-slot vector.
   logic [RobDepth-1:0] rob_filled;
   logic [RobDepth-1:0] rob_error;
+  logic [NumIds-1:0] head_filled;
   line_data_t rob_rdata;
   logic beat_step;
 
@@ -275,24 +300,79 @@ module iny_axi_in_rd
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_filled <= '0;
+    end else begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (head_advance && (cur_id == axi_id_t'(id))) begin
+          head_filled[id] <= rob_filled[head_next] || (rdret_valid && (rdret_slot == head_next));
+        end else if (issue_take && !push_link && (walk_id == axi_id_t'(id))) begin
+          head_filled[id] <= 1'b0;
+        end else if (rdret_valid && (rdret_slot == id_head[id])) begin
+          head_filled[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // BURST PARAMETERS
+  // The beat walk of a burst is kept in a register file at the slot of its first line and copied
+  // to a per-ID register when that line becomes the head. The copy lands one cycle after the head
+  // moves, so a pick of that ID in that cycle takes it straight from the read port.
+  walk_param_t head_param[NumIds];
+  walk_param_t param_rdata;
+  logic param_read;
+  logic param_fill;
+  axi_id_t param_fill_id;
+  logic beat_burst_last;
+
+  assign param_read = head_advance && beat_burst_last;
+
+  iny_rf_1r1w #(
+      .Depth(RobDepth),
+      .Width($bits(walk_param_t))
+  ) u_slot_param (
+      .clk    (clk),
+      .rd_en  (param_read),
+      .rd_addr(head_next),
+      .rd_data(param_rdata),
+      .wr_en  (issue_take && walk_first),
+      .wr_addr(slot_pick),
+      .wr_data(walk_param),
+      .wr_mask('1)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      param_fill <= 1'b0;
+    end else begin
+      param_fill <= param_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (param_read) param_fill_id <= cur_id;
+    if (param_fill) head_param[param_fill_id] <= param_rdata;
+    if (issue_take && walk_first && !push_link) head_param[walk_id] <= walk_param;
+  end
+
   // BURST SELECT
   // R moves from ID to ID at burst boundaries. An ID whose first line has arrived is picked
   // round robin, and the ID being returned waits for the next pick because its head moves.
   logic beat_active;
   logic beat_line_last;
-  logic beat_burst_last;
   logic beat_load;
   logic [NumIds-1:0] id_ready;
   logic [NumIds-1:0] id_grant;
   axi_id_t grant_id;
-  rob_slot_t grant_slot;
   walk_param_t grant_param;
   logic [1:0] out_count;
   logic read_valid;
 
   always_comb begin
     for (int id = 0; id < NumIds; id++) begin
-      id_ready[id] = id_busy[id] && rob_filled[id_head[id]] && !(beat_active && (cur_id == axi_id_t'(id)));
+      id_ready[id] = id_busy[id] && head_filled[id] && !(beat_active && (cur_id == axi_id_t'(id)));
     end
   end
 
@@ -306,17 +386,10 @@ module iny_axi_in_rd
       .grant  (id_grant)
   );
 
-  always_comb begin
-    grant_id = '0;
-    for (int id = 0; id < NumIds; id++) begin
-      if (id_grant[id]) grant_id = axi_id_t'(id);
-    end
-  end
-
-  assign grant_slot = id_head[grant_id];
-  assign grant_param = slot_param[grant_slot];
+  assign grant_id = id_of_grant(id_grant);
+  assign grant_param = (param_fill && (param_fill_id == grant_id)) ? param_rdata : head_param[grant_id];
   assign cur_slot = id_head[cur_id];
-  assign beat_step = beat_active && id_busy[cur_id] && rob_filled[cur_slot] &&
+  assign beat_step = beat_active && id_busy[cur_id] && head_filled[cur_id] &&
       ((out_count + 2'(read_valid)) < 2'(OutDepth));
   assign beat_load = (id_ready != '0) && (!beat_active || (beat_step && beat_burst_last));
   assign line_free = beat_step && beat_line_last;

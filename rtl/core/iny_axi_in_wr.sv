@@ -6,7 +6,7 @@ module iny_axi_in_wr
     input  logic                       rst_n,
     input  logic                       ports_open,
     input  logic                       link_active,
-    input  logic                       link_epoch,
+    input  logic                       link_down,
     input  logic                       awvalid,
     output logic                       awready,
     input  axi_id_t                    awid,
@@ -45,7 +45,6 @@ module iny_axi_in_wr
     output wr_class_e                  seg_class,
     output wbuf_idx_t                  seg_wbuf_idx,
     output logic                       seg_inactive,
-    output logic                       seg_epoch,
     output burst_t                     seg_burst,
     output axi_id_t                    seg_id
 );
@@ -55,6 +54,9 @@ module iny_axi_in_wr
   localparam int unsigned SegDepth = 8;
   localparam int unsigned OffsetW = 10;
   localparam int unsigned UpperW = AddrW - OffsetW;
+  localparam int unsigned AwCountW = $clog2(AwDepth + 1);
+  localparam int unsigned WalkCountW = $clog2(WalkDepth + 1);
+  localparam int unsigned SegCountW = $clog2(SegDepth + 1);
 
   typedef struct packed {
     axi_id_t            id;
@@ -64,7 +66,6 @@ module iny_axi_in_wr
     logic [1:0]         kind;
     wr_class_e          wr_class;
     logic               inactive;
-    logic               epoch;
   } aw_entry_t;
 
   typedef struct packed {
@@ -80,7 +81,6 @@ module iny_axi_in_wr
     burst_t     burst;
     axi_id_t    id;
     logic       inactive;
-    logic       epoch;
   } seg_entry_t;
 
   // AW ACCEPT
@@ -91,6 +91,9 @@ module iny_axi_in_wr
   logic aw_fire;
   logic open_go;
   logic b_fire;
+  logic [AwCountW-1:0] aw_count;
+  logic [AwCountW-1:0] aw_stale;
+  aw_entry_t aw_head_marked;
 
   assign awready = ports_open && !aw_full;
   assign aw_fire = awvalid && awready;
@@ -101,8 +104,7 @@ module iny_axi_in_wr
           size: awsize,
           kind: awburst,
           wr_class: wr_class_e'(awuser),
-          inactive: !link_active,
-          epoch: link_epoch
+          inactive: !link_active
       };
 
   iny_fifo #(
@@ -117,10 +119,25 @@ module iny_axi_in_wr
       .head     (aw_head),
       .not_empty(aw_not_empty),
       .full     (aw_full),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (aw_count)
   );
+
+  // Entries present at a link-down are always the oldest in each queue, so a count of stale
+  // entries at the head stands in for a flag per entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_stale <= '0;
+    end else if (link_down) begin
+      aw_stale <= aw_count + AwCountW'(aw_fire) - AwCountW'(open_go);
+    end else if (open_go && (aw_stale != '0)) begin
+      aw_stale <= aw_stale - 1'b1;
+    end
+  end
+
+  always_comb begin
+    aw_head_marked = aw_head;
+    aw_head_marked.inactive = aw_head.inactive || (aw_stale != '0);
+  end
 
   // BURST OPEN
   localparam int unsigned NumIds = 1 << AxiIdW;
@@ -193,9 +210,14 @@ module iny_axi_in_wr
   logic grant_last;
   logic append_to_empty;
 
+  // head_done mirrors the done bit of each ID's head burst, so the ID select needs no read of the
+  // per-burst vector.
+  logic [NumIds-1:0] head_done;
+  burst_t grant_next;
+
   always_comb begin
     for (int id = 0; id < NumIds; id++) begin
-      id_ready[id] = list_busy[id] && burst_done[list_head[id]];
+      id_ready[id] = list_busy[id] && head_done[id];
     end
   end
 
@@ -209,14 +231,9 @@ module iny_axi_in_wr
       .grant  (id_grant)
   );
 
-  always_comb begin
-    grant_id = '0;
-    for (int id = 0; id < NumIds; id++) begin
-      if (id_grant[id]) grant_id = axi_id_t'(id);
-    end
-  end
-
+  assign grant_id = id_of_grant(id_grant);
   assign grant_burst = list_head[grant_id];
+  assign grant_next = burst_next[grant_burst];
   assign b_load = (id_ready != '0) && !b_full;
   assign grant_last = (list_head[grant_id] == list_tail[grant_id]);
   assign append_to_empty = !list_busy[aw_head.id] || (b_load && (grant_id == aw_head.id) && grant_last);
@@ -231,11 +248,27 @@ module iny_axi_in_wr
   end
 
   always_ff @(posedge clk) begin
-    if (b_load) list_head[grant_id] <= burst_next[grant_burst];
+    if (b_load) list_head[grant_id] <= grant_next;
     if (open_go) begin
       list_tail[aw_head.id] <= burst_alloc;
       if (append_to_empty) list_head[aw_head.id] <= burst_alloc;
       else burst_next[list_tail[aw_head.id]] <= burst_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_done <= '0;
+    end else begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (open_go && append_to_empty && (aw_head.id == axi_id_t'(id))) begin
+          head_done[id] <= 1'b0;
+        end else if (b_load && (grant_id == axi_id_t'(id))) begin
+          head_done[id] <= burst_done[grant_next] || (done_valid && (done_burst == grant_next));
+        end else if (done_valid && (done_burst == list_head[id])) begin
+          head_done[id] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -284,8 +317,10 @@ module iny_axi_in_wr
   walk_entry_t walk_head;
   logic walk_not_empty;
   logic walk_pop;
+  logic [WalkCountW-1:0] walk_count;
+  logic [WalkCountW-1:0] walk_stale;
 
-  assign walk_push_entry = '{aw: aw_head, burst: burst_alloc};
+  assign walk_push_entry = '{aw: aw_head_marked, burst: burst_alloc};
 
   iny_fifo #(
       .Depth(WalkDepth),
@@ -299,10 +334,18 @@ module iny_axi_in_wr
       .head     (walk_head),
       .not_empty(walk_not_empty),
       .full     (walk_full),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (walk_count)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_stale <= '0;
+    end else if (link_down) begin
+      walk_stale <= walk_count + WalkCountW'(open_go) - WalkCountW'(walk_pop);
+    end else if (walk_pop && (walk_stale != '0)) begin
+      walk_stale <= walk_stale - 1'b1;
+    end
+  end
 
   // BEAT WALKER
   logic beat_active;
@@ -317,7 +360,6 @@ module iny_axi_in_wr
   burst_t w_burst;
   axi_id_t w_id;
   logic w_inactive;
-  logic w_epoch;
 
   assign walk_pop = walk_not_empty && (!beat_active || (w_fire && beat_burst_last));
 
@@ -346,11 +388,19 @@ module iny_axi_in_wr
       w_class <= walk_head.aw.wr_class;
       w_burst <= walk_head.burst;
       w_id <= walk_head.aw.id;
-      w_inactive <= walk_head.aw.inactive;
-      w_epoch <= walk_head.aw.epoch;
     end else if (w_fire && beat_carry) begin
       w_upper <= w_upper_next;
       w_upper_next <= w_upper_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_inactive <= 1'b0;
+    end else if (link_down) begin
+      w_inactive <= 1'b1;
+    end else if (walk_pop) begin
+      w_inactive <= walk_head.aw.inactive || (walk_stale != '0);
     end
   end
 
@@ -479,6 +529,13 @@ module iny_axi_in_wr
   end
 
   // LINE QUEUE
+  logic seg_push;
+  logic seg_pop;
+  logic [SegCountW-1:0] seg_count;
+  logic [SegCountW-1:0] seg_stale;
+
+  assign seg_push = w_fire && beat_line_last;
+  assign seg_pop = seg_valid && seg_ready;
   assign seg_push_entry = '{
           line: {w_upper, beat_line_index},
           full: &strb_next,
@@ -486,8 +543,7 @@ module iny_axi_in_wr
           wbuf_idx: beat_idx,
           burst: w_burst,
           id: w_id,
-          inactive: w_inactive,
-          epoch: w_epoch
+          inactive: w_inactive
       };
 
   iny_fifo #(
@@ -496,16 +552,24 @@ module iny_axi_in_wr
   ) u_seg_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (w_fire && beat_line_last),
+      .push     (seg_push),
       .push_data(seg_push_entry),
-      .pop      (seg_valid && seg_ready),
+      .pop      (seg_pop),
       .head     (seg_head),
       .not_empty(seg_not_empty),
       .full     (seg_queue_full),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (seg_count)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_stale <= '0;
+    end else if (link_down) begin
+      seg_stale <= seg_count + SegCountW'(seg_push) - SegCountW'(seg_pop);
+    end else if (seg_pop && (seg_stale != '0)) begin
+      seg_stale <= seg_stale - 1'b1;
+    end
+  end
 
   assign seg_valid = seg_not_empty;
   assign seg_line = seg_head.line;
@@ -514,7 +578,6 @@ module iny_axi_in_wr
   assign seg_wbuf_idx = seg_head.wbuf_idx;
   assign seg_burst = seg_head.burst;
   assign seg_id = seg_head.id;
-  assign seg_inactive = seg_head.inactive;
-  assign seg_epoch = seg_head.epoch;
+  assign seg_inactive = seg_head.inactive || (seg_stale != '0);
 
 endmodule

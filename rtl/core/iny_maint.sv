@@ -209,7 +209,7 @@ module iny_maint
   logic link_up_q;  // previous sample for the edge, starts high
   logic link_up_pin;  // STATUS.LINK_UP
   logic link_edge_seen;
-  logic link_epoch;
+  logic link_down;
   logic [NumBanks-1:0][SweepW-1:0] sweep_set;
   logic [NumBanks-1:0] bank_swept;
   logic sweep_done;
@@ -251,11 +251,12 @@ module iny_maint
       link_up_q <= 1'b1;
       link_up_pin <= 1'b0;
       link_edge_seen <= 1'b0;
-      link_epoch <= 1'b0;
+      link_down <= 1'b0;
       sweep_set <= '0;
     end else begin
       link_up_q   <= link_up;
       link_up_pin <= link_up;
+      link_down   <= (recover_state == RECOVER_ACTIVE) && !link_up;
 
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (recover_state == RECOVER_SWEEP && maint.op_valid[bank] && maint.op_ready[bank]) begin
@@ -278,7 +279,6 @@ module iny_maint
           if (!link_up) begin
             recover_state <= RECOVER_SWEEP;
             link_edge_seen <= 1'b0;
-            link_epoch <= !link_epoch;
             sweep_set <= '0;
           end
         end
@@ -289,7 +289,7 @@ module iny_maint
 
   assign csr.ports_open  = (recover_state != RECOVER_SWEEP);
   assign csr.link_active = (recover_state == RECOVER_ACTIVE);
-  assign csr.link_epoch  = link_epoch;
+  assign csr.link_down   = link_down;
 
   // TIMEOUT TICK
   logic [TickW-1:0] tick_count;
