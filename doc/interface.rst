@@ -1300,11 +1300,10 @@ take either outcome.
 
 A burst whose address handshake comes before the first cycle of recovery
 after a link-down completes with SLVERR on every line operation that has not
-completed by that cycle.
-This holds however long the operation waits in its port and however many
-link-downs and activations pass in that time. Lines that completed before
-recovery started keep their result, so a read burst cut by a link-down can
-return OKAY beats followed by SLVERR beats.
+completed by that cycle. This holds however long the operation waits in its
+port and however many link-downs and activations pass in that time. Lines
+that completed before recovery started keep their result, so a read burst
+cut by a link-down can return OKAY beats followed by SLVERR beats.
 
 APB is open whenever ``rst_n`` is high, including during recovery and in the
 first cycle after reset.
