@@ -150,8 +150,15 @@ Read return
 ^^^^^^^^^^^
 
 R is returned in order per ID and interleaved between IDs at burst granularity. The 128 reorder slots are handed out
-from a free vector, lowest first, because slots come back in R order per ID. Each ID links its slots in AR order, and
-the slot of a burst's first line also holds the beat walk of that burst (start offset, length, size, burst type).
+from a free vector, lowest first, because slots come back in R order per ID. Each ID links its slots in AR order. The
+beat walk of a burst (start offset, length, size, burst type) is written to a register file at the slot of its first
+line, and copied to a register of its ID when that line becomes the head of the ID. The copy arrives one cycle after
+the head moves, and a pick of the ID in that cycle takes the walk from the register-file read port. Each ID also keeps
+a copy of the filled bit of its head slot, which is set by a compare of the returning slot against the 16 heads. The
+ID select therefore reads no per-slot array.
+
+The write side keeps the done bit of the head burst of each ID in the same way, so the B select reads no per-burst
+array either.
 
 An ID is ready when the first line of its oldest burst has arrived. A round-robin pick among ready IDs starts a
 burst, and the beat walker then returns that whole burst before it picks again. A later line of the burst that has not
@@ -323,10 +330,17 @@ The AXI ports open when the sweep ends and answer SLVERR until the link is activ
 first rising edge of ``link_up`` seen after the sweep began, and only then are H2D credits returned. A reset of the
 block alone therefore needs the link to retrain. APB stays open whenever ``rst_n`` is high.
 
-Each line operation carries the ``link_epoch`` of its address handshake, and the epoch toggles at every link-down. An
-operation whose epoch is not the current one is marked inactive when it leaves its port lane, so it fails at S3 even
-after the link is active again. This covers operations that sat behind the sweep and W beats that arrive after the
-ports open, because the link can become active in the same cycle as the ports open.
+Maintenance pulses ``link_down`` in the first cycle of recovery after a link-down, and each port marks every
+operation it holds at that edge as stale. A stale operation leaves its port marked inactive, so it fails at S3 even
+when the link is active again by then. This covers operations that sat behind the sweep and W beats that arrive after
+the ports open, because the link can become active in the same cycle as the ports open. The mark is kept per
+operation, so a second link-down changes nothing for an operation that is already stale.
+
+- The queues of a port (AR, AW, W walker, line and lane queues) are FIFOs, and the operations present at a link-down
+  are always the oldest ones. Each queue therefore keeps a stale count instead of a bit per entry. The count is loaded
+  with the occupancy at the link-down and counts down as the head leaves, and the head is stale while it is nonzero.
+- The AR line walker and the W beat walker each keep a stale bit for the burst they walk. It is set at the link-down
+  and loaded from the queue head with the next burst.
 
 Flush and CLFlush
 -----------------
@@ -364,6 +378,10 @@ Memories
      - 64 x 512
      - ``iny_sram_1p``
 
+Each AXI port has three ``iny_rf_1r1w`` arrays of its own: the reorder buffer (128 x 512, 16 fakeregfile_64x64), the
+beat walks of read bursts (128 x 23, two) and the write buffer with its strobes (32 x 576, nine). The widest address
+fan-out from one register is the reorder-buffer write slot, which drives the 16 reorder macros.
+
 Data array ECC
 --------------
 
@@ -372,6 +390,11 @@ word inverted in seven bits (syndrome 0x7F), which no single or double error pro
 write and reads back as poison rather than as an error. The decoder has its own stage, and a line read counts once in
 ECC_CORRECTED or ECC_UNCORRECTABLE. A line that carries the poison mark counts in neither, even when one of its words
 also shows an error.
+
+Every bank has its own error lane into the error log, driven from a register one cycle after the decoder reports a
+double-bit error. No event waits for a shared lane, so a storm in all four banks at once is counted in full. When
+several lanes report in one cycle, the first-error record takes the lowest lane. Corrected errors are counted from a
+per-bank vector in the same way.
 
 ECC injection is applied at the array write. ``iny_data`` registers the ``ECC_INJECT`` fields and the decoded
 576-bit flip mask, compares the location with the write each bank holds in its merge stage, and grants the arming to
