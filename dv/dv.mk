@@ -5,7 +5,7 @@ DV_CHK_F     ?= rtl/iny_chk.f
 DV_MODEL_DIR ?= dv/model
 DV_OBJ_DIR   ?= obj/vsim
 DV_SIM_BIN   ?= obj/iny_sim
-DV_JOBS      ?= 2
+DV_JOBS      ?= $(shell scripts/jobs.sh 600)
 
 DV_SIM_SRC   := $(wildcard dv/sim/*.cpp)
 DV_SIM_HDR   := $(wildcard dv/sim/*.h)

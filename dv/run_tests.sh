@@ -6,7 +6,7 @@ bin=${DV_SIM_BIN:-obj/iny_sim}
 list=dv/tests/list.txt
 known=dv/tests/known_failures.txt
 limit=${DV_TEST_TIMEOUT:-300}
-jobs=${DV_TEST_JOBS:-2}
+jobs=${DV_TEST_JOBS:-$(scripts/jobs.sh 200)}
 logs=${DV_TEST_LOGS:-obj/vsim/logs}
 mkdir -p "$logs"
 rm -f "$logs"/*.log "$logs"/*.rc "$logs"/*.time

@@ -15,4 +15,4 @@ if [ "$missing" -ne 0 ]; then
   exit 1
 fi
 
-MUTANT_JOBS=${MUTANT_JOBS:-2} dv/mutants/run.sh "$@"
+MUTANT_JOBS=${MUTANT_JOBS:-$(scripts/jobs.sh 1500)} dv/mutants/run.sh "$@"

@@ -55,7 +55,7 @@ if ! command -v verilator > /dev/null; then
   build_error="verilator not found"
 elif [ ! -f rtl/core/iny_tag.sv ]; then
   build_error="rtl/core/iny_tag.sv missing"
-elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j 2 \
+elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j "$(scripts/jobs.sh 600)" \
   --top-module tb_iny_tag -Idv/unit/tag -Mdir "$obj" -o Vtb_iny_tag "${srcs[@]}" > "$obj/build.log" 2>&1; then
   build_error="build failed, see $obj/build.log"
 elif [ ! -x "$bin" ]; then
