@@ -1420,7 +1420,9 @@ word aligned. The port behaves as follows:
 - ``apb_pstrb`` selects the bytes a write changes. A byte whose strobe is 0
   keeps its value, and for write-one-to-set or write-one-to-clear fields its
   bits count as written with 0. The one exception is ``ERR_COUNT``, where any
-  write with at least one strobe set clears the whole counter.
+  write with at least one strobe set clears the whole counter. Events of
+  the class in the cycle that the clear takes effect are counted after it,
+  so the counter then reads the number of those events.
 - Reserved bits read 0 and ignore writes.
 - A write takes effect at the end of its access phase. A control change
   applies to line operations whose S3 decision comes after that edge.

@@ -543,8 +543,9 @@ module iny_maint
       end
 
       for (int class_index = 0; class_index < NumErrClasses; class_index++) begin
+        // Events in the cycle of a clearing write are counted from zero, so none is lost.
         if (err_write && word_addr == RegErrCount0 + 12'(4 * class_index)) begin
-          err_count[class_index] <= '0;
+          err_count[class_index] <= 32'(class_events[class_index]);
         end else if (class_events[class_index] != '0) begin
           err_count[class_index] <= (err_count[class_index] > ~32'(class_events[class_index])) ?
               '1 : err_count[class_index] + 32'(class_events[class_index]);
