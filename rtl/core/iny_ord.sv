@@ -32,31 +32,53 @@ module iny_ord
   end
 
   // HIT COUNT PER SLOT
-  // Several lanes can name one burst in a cycle, so each slot adds up its hits. The sums are
-  // registered before the counters subtract them.
+  // Several lanes can name one burst in a cycle, so each slot decodes every lane and adds up the
+  // match bits. The sums are registered before the counters subtract them.
+  localparam int unsigned NumHitSrc = NumCmplSrc + 1;  // completion lanes and the port failure
+
   logic [HitW-1:0] hits[NumPorts][WrBurstDepth];
   logic [NumPorts-1:0][WrBurstDepth-1:0] error_hit;
   logic [HitW-1:0] hits_q[NumPorts][WrBurstDepth];
   logic [NumPorts-1:0][WrBurstDepth-1:0] error_hit_q;
   logic [HitW-1:0] weak_hits[NumPorts];
+  logic [NumHitSrc-1:0] slot_match[NumPorts][WrBurstDepth];
+  logic [NumHitSrc-1:0] slot_error[NumPorts][WrBurstDepth];
 
+  // Slot decode
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int s = 0; s < WrBurstDepth; s++) begin
+        for (int lane = 0; lane < NumCmplSrc; lane++) begin
+          slot_match[p][s][lane] = cmpl_valid_q[lane] && (cmpl_q[lane].port == port_t'(p)) &&
+              (cmpl_q[lane].burst == burst_t'(s));
+          slot_error[p][s][lane] = slot_match[p][s][lane] && cmpl_q[lane].error;
+        end
+        slot_match[p][s][NumCmplSrc] = ord.fail_valid[p] && (ord.fail_burst[p] == burst_t'(s));
+        slot_error[p][s][NumCmplSrc] = slot_match[p][s][NumCmplSrc];
+      end
+    end
+  end
+
+  // Slot sums
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int s = 0; s < WrBurstDepth; s++) begin
+        hits[p][s] = '0;
+        for (int source = 0; source < NumHitSrc; source++) begin
+          hits[p][s] = hits[p][s] + HitW'(slot_match[p][s][source]);
+        end
+        error_hit[p][s] = |slot_error[p][s];
+      end
+    end
+  end
+
+  // Weak-write sums
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       weak_hits[p] = '0;
-      for (int s = 0; s < WrBurstDepth; s++) begin
-        hits[p][s] = '0;
-        error_hit[p][s] = 1'b0;
-      end
       for (int lane = 0; lane < NumCmplSrc; lane++) begin
-        if (cmpl_valid_q[lane] && (cmpl_q[lane].port == port_t'(p))) begin
-          hits[p][cmpl_q[lane].burst] = hits[p][cmpl_q[lane].burst] + 1'b1;
-          if (cmpl_q[lane].error) error_hit[p][cmpl_q[lane].burst] = 1'b1;
-          if (cmpl_q[lane].weak_write) weak_hits[p] = weak_hits[p] + 1'b1;
-        end
-      end
-      if (ord.fail_valid[p]) begin
-        hits[p][ord.fail_burst[p]] = hits[p][ord.fail_burst[p]] + 1'b1;
-        error_hit[p][ord.fail_burst[p]] = 1'b1;
+        weak_hits[p] = weak_hits[p] + HitW'(cmpl_valid_q[lane] && (cmpl_q[lane].port == port_t'(p)) &&
+            cmpl_q[lane].weak_write);
       end
     end
   end
