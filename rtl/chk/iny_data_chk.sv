@@ -18,6 +18,9 @@ module iny_data_chk
     input logic                  free_gnt,
     input logic                  array_read,
     input logic [ArrayAddrW-1:0] read_addr,
+    input logic                  request_read,
+    input logic                  request_write,
+    input logic [ArrayAddrW-1:0] request_addr,
     input logic                  write_valid,
     input logic                  decode_write,
     input logic [ArrayAddrW-1:0] decode_addr,
@@ -66,6 +69,14 @@ module iny_data_chk
   // ARRAY PORT
   a_one_array_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(array_read && write_valid));
+
+  // The array request is registered a cycle ahead, so an issued read must have been requested.
+  a_read_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) array_read |-> $past(
+      request_read && !request_write
+  ) && ($past(
+      request_addr
+  ) == read_addr));
 
   a_read_not_past_write :
   assert property (@(posedge clk) disable iff (!rst_n) array_read |->
@@ -124,6 +135,9 @@ bind iny_data_bank iny_data_chk #(
     .free_gnt      (free_gnt),
     .array_read    (array_read),
     .read_addr     (head_ctl.addr),
+    .request_read  (request_read),
+    .request_write (request_write),
+    .request_addr  (request_addr),
     .write_valid   (write_valid),
     .decode_write  (decode_valid && decode_ctl.writes_array),
     .decode_addr   (decode_ctl.addr),

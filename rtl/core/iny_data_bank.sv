@@ -95,6 +95,11 @@ module iny_data_bank
     logic            poison;
   } out_line_t;
 
+  // A write of a whole line needs no array read.
+  function automatic logic reads_array(dop_kind_e kind, logic full);
+    return (kind inside {DOP_READ_PORT, DOP_VICTIM, DOP_SNOOP}) || ((kind == DOP_WRITE_PORT) && !full);
+  endfunction
+
   // The pipeline has no back-pressure after issue, so the fetches must land in the merge stage.
   if (WbufReadLatency != 2 || FillReadLatency != 2) begin : g_bad_latency
     $error("iny_data_bank expects WbufReadLatency and FillReadLatency of 2");
@@ -105,21 +110,38 @@ module iny_data_bank
   end
 
   // OP QUEUE
+  // The head sits in a register in front of the queue, so the next head is known a cycle ahead
+  // and the array request can be registered. An op arriving at an empty queue goes straight to
+  // the head register, which keeps the latency of a plain queue.
+  data_op_t queue_head;
+  logic     queue_not_empty;
+  logic     queue_push;
+  logic     queue_pop;
   data_op_t head;
   logic     head_valid;
+  logic     head_load;
+  logic     head_bypass;
+  data_op_t next_head;
+  logic     next_head_valid;
   logic     issue;
 
+  assign head_load   = !head_valid || issue;
+  assign head_bypass = head_load && !queue_not_empty && op_valid;
+  assign queue_push  = op_valid && !head_bypass;
+  assign queue_pop   = head_load && queue_not_empty;
+
+  // The head register takes one of the credited ops, so the queue holds one fewer.
   iny_fifo #(
-      .Depth(DataQueueDepth),
+      .Depth(DataQueueDepth - 1),
       .Width($bits(data_op_t))
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (op_valid),
+      .push     (queue_push),
       .push_data(op),
-      .pop      (issue),
-      .head     (head),
-      .not_empty(head_valid),
+      .pop      (queue_pop),
+      .head     (queue_head),
+      .not_empty(queue_not_empty),
       // The tag bank credits bound the occupancy, so full and count stay open.
       /* verilator lint_off PINCONNECTEMPTY */
       .full     (),
@@ -127,24 +149,44 @@ module iny_data_bank
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  always_comb begin
+    next_head = head;
+    next_head_valid = head_valid;
+    if (head_load) begin
+      next_head = queue_not_empty ? queue_head : op;
+      next_head_valid = queue_not_empty || op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else begin
+      head_valid <= next_head_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) head <= next_head;
+  end
+
   assign op_credit = issue;
 
   // OP DECODE
   stage_t head_ctl;
 
   always_comb begin
-    head_ctl      = '0;
-    head_ctl.port = head.port;
-    head_ctl.addr = {head.set, head.way};
-    head_ctl.line = head.line;
-    head_ctl.idx  = IdxW'(head.rob_slot);
+    head_ctl             = '0;
+    head_ctl.reads_array = reads_array(head.kind, head.full);
+    head_ctl.port        = head.port;
+    head_ctl.addr        = {head.set, head.way};
+    head_ctl.line        = head.line;
+    head_ctl.idx         = IdxW'(head.rob_slot);
     case (head.kind)
       DOP_READ_PORT: begin
-        head_ctl.dest        = DEST_PORT;
-        head_ctl.reads_array = 1'b1;
+        head_ctl.dest = DEST_PORT;
       end
       DOP_WRITE_PORT: begin
-        head_ctl.reads_array  = !head.full;
         head_ctl.fetch_wbuf   = 1'b1;
         head_ctl.mask_all     = head.full;
         head_ctl.writes_array = 1'b1;
@@ -159,14 +201,12 @@ module iny_data_bank
         head_ctl.fill_poison  = head.poison && !(head.merge && head.full);
       end
       DOP_VICTIM: begin
-        head_ctl.dest        = DEST_WRITE_TRACKER;
-        head_ctl.idx         = IdxW'(head.wr_trk);
-        head_ctl.reads_array = 1'b1;
+        head_ctl.dest = DEST_WRITE_TRACKER;
+        head_ctl.idx  = IdxW'(head.wr_trk);
       end
       DOP_SNOOP: begin
-        head_ctl.dest        = DEST_SNOOP;
-        head_ctl.idx         = IdxW'(head.snp_trk);
-        head_ctl.reads_array = 1'b1;
+        head_ctl.dest = DEST_SNOOP;
+        head_ctl.idx  = IdxW'(head.snp_trk);
       end
       DOP_COPY_WRITE: begin
         head_ctl.dest         = DEST_WRITE_TRACKER;
@@ -185,19 +225,18 @@ module iny_data_bank
   end
 
   // ISSUE
-  logic                    decode_valid;
-  stage_t                  decode_ctl;
-  logic                    merge_valid;
-  stage_t                  merge_ctl;
-  logic                    write_valid;
-  logic   [ArrayAddrW-1:0] write_addr;
-  logic   [    ArrayW-1:0] write_word;
-  logic   [ OutCountW-1:0] out_reserved;
-  logic                    raw_hazard;
-  logic                    out_room;
-  logic                    issue_ok;
-  logic                    head_free;
-  logic                    array_read;
+  logic                   decode_valid;
+  stage_t                 decode_ctl;
+  logic                   merge_valid;
+  stage_t                 merge_ctl;
+  logic                   write_valid;
+  logic   [   ArrayW-1:0] write_word;
+  logic   [OutCountW-1:0] out_reserved;
+  logic                   raw_hazard;
+  logic                   out_room;
+  logic                   issue_ok;
+  logic                   head_free;
+  logic                   array_read;
 
   // A read must not pass a write to the same word that is still in the pipeline.
   assign raw_hazard = (decode_valid && decode_ctl.writes_array && (decode_ctl.addr == head_ctl.addr)) ||
@@ -222,19 +261,31 @@ module iny_data_bank
   assign fill_rd_idx = head.rd_trk;
 
   // DATA ARRAY
-  logic [ArrayW-1:0] array_rdata;
-  logic [ArrayW-1:0] array_wdata;
+  // The request for the next cycle is registered inside the wrapper, one copy per macro row. A
+  // write is known from the merge stage. Otherwise the next head is read whenever it reads the
+  // array, whether or not it issues, and a read that does not issue is repeated while the head
+  // waits. Only reads that issue reach the decode stage.
+  logic                  request_write;
+  logic                  request_read;
+  logic [ArrayAddrW-1:0] request_addr;
+  logic [    ArrayW-1:0] array_rdata;
+  logic [    ArrayW-1:0] array_wdata;
 
-  iny_sram_1p #(
+  assign request_write = merge_valid && merge_ctl.writes_array;
+  assign request_read  = next_head_valid && reads_array(next_head.kind, next_head.full);
+  assign request_addr  = request_write ? merge_ctl.addr : {next_head.set, next_head.way};
+
+  iny_sram_1p_reg #(
       .Depth(ArrayDepth),
       .Width(ArrayW)
   ) u_array (
-      .clk  (clk),
-      .ce   (array_read || write_valid),
-      .we   (write_valid),
-      .addr (write_valid ? write_addr : head_ctl.addr),
-      .wdata(array_wdata),
-      .rdata(array_rdata)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_ce  (request_write || request_read),
+      .req_we  (request_write),
+      .req_addr(request_addr),
+      .wdata   (array_wdata),
+      .rdata   (array_rdata)
   );
 
   // DECODE STAGE
@@ -328,13 +379,12 @@ module iny_data_bank
     if (!rst_n) begin
       write_valid <= 1'b0;
     end else begin
-      write_valid <= merge_valid && merge_ctl.writes_array;
+      write_valid <= request_write;
     end
   end
 
   always_ff @(posedge clk) begin
     if (merge_valid) begin
-      write_addr <= merge_ctl.addr;
       write_word <= {merge_check, merge_data};
     end
   end
