@@ -24,6 +24,7 @@ module iny_mshr_chk
     input rd_trk_t                               free_push_idx,
     input logic                                  alloc_valid,
     input logic                                  alloc_no_data,
+    input line_addr_t                            alloc_line,
     input logic                                  retire_valid,
     input rd_trk_t                               retire_idx,
     input logic                                  install_valid,
@@ -364,6 +365,16 @@ module iny_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n) fill_rd_valid |=> $onehot(fill_read));
 
   // D2H REQUEST
+  line_addr_t allocated_line[NumTrk];
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) allocated_line[free_idx] <= alloc_line;
+  end
+
+  a_req_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> (req.line == allocated_line[req.cqid[RdTrkW-1:0]]));
+
   a_req_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid |-> allocated[req.cqid[RdTrkW-1:0]] && !req_sent[req.cqid[RdTrkW-1:0]]);
@@ -403,6 +414,7 @@ bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .free_push_idx   (free_push_idx),
     .alloc_valid     (alloc_valid),
     .alloc_no_data   (alloc.opcode == D2H_RD_OWN_NO_DATA),
+    .alloc_line      (alloc.line),
     .retire_valid    (retire_valid),
     .retire_idx      (retire_idx),
     .install_valid   (install_valid),

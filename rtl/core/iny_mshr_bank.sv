@@ -385,17 +385,62 @@ module iny_mshr_bank
     end
   end
 
+  // REQUEST LINE
+  // The line of a queued request is read from a register file copy of the CAM line, which avoids a
+  // 64-way line multiplexer. The read data is valid the cycle after the load and is then held, so
+  // the request stays stable while it waits.
+  line_addr_t req_rf_line;
+  line_addr_t req_line_hold;
+  logic       req_line_fresh;
+
+  iny_rf_1r1w #(
+      .Depth(NumTrk),
+      .Width(LineAddrW)
+  ) u_req_line (
+      .clk    (clk),
+      .rd_en  (req_load),
+      .rd_addr(req_head.idx),
+      .rd_data(req_rf_line),
+      .wr_en  (alloc_valid),
+      .wr_addr(free_idx),
+      .wr_data(alloc.line),
+      .wr_mask('1)
+  );
+
   always_ff @(posedge clk) begin
-    if (req_load) begin
-      req.opcode <= req_head.opcode;
-      req.cqid   <= rd_cqid(bank_t'(Bank), req_head.idx);
-      req.line   <= line_q[req_head.idx];
-    end else if (req_bypass) begin
-      req.opcode <= alloc.opcode;
-      req.cqid   <= rd_cqid(bank_t'(Bank), free_idx);
-      req.line   <= alloc.line;
+    if (!rst_n) begin
+      req_line_fresh <= 1'b0;
+    end else begin
+      req_line_fresh <= req_load;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (req_bypass) begin
+      req_line_hold <= alloc.line;
+    end else if (req_line_fresh) begin
+      req_line_hold <= req_rf_line;
+    end
+  end
+
+  d2h_req_op_e req_opcode;
+  cqid_t       req_cqid;
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req_opcode <= req_head.opcode;
+      req_cqid   <= rd_cqid(bank_t'(Bank), req_head.idx);
+    end else if (req_bypass) begin
+      req_opcode <= alloc.opcode;
+      req_cqid   <= rd_cqid(bank_t'(Bank), free_idx);
+    end
+  end
+
+  assign req = '{
+          opcode: req_opcode,
+          cqid: req_cqid,
+          line: req_line_fresh ? req_rf_line : req_line_hold
+      };
 
   // INSTALL PICK
   // A tracker may be picked in the cycle its last GO or data is applied. The pick reads the
@@ -551,11 +596,15 @@ module iny_mshr_bank
 
   // FILL BUFFER
   // Two one-port copies with a location bit per entry give one read and one write per cycle. The
-  // write goes to the copy that the read does not use, and the location bit follows it.
+  // write goes to the copy that the read does not use, and the location bit follows it. The copy
+  // to read is looked up with the read request and registered, so the array select only waits on
+  // registers and the H2D Data valid. A data write in the request cycle moves the location bit, so
+  // it is forwarded.
   logic                    fill_read_q;
   rd_trk_t                 fill_read_idx_q;
   logic                    fill_read_copy;
   logic                    fill_read_copy_q;
+  logic                    fill_lookup_copy;
   logic                    fill_write_copy;
   logic       [NumTrk-1:0] fill_location_q;
   line_data_t              fill_copy_rdata  [NumFillCopies];
@@ -570,12 +619,17 @@ module iny_mshr_bank
     end
   end
 
+  assign fill_lookup_copy = (data_valid && (data_idx == fill_rd_idx)) ? fill_write_copy :
+      fill_location_q[fill_rd_idx];
+
   always_ff @(posedge clk) begin
-    if (fill_rd_valid) fill_read_idx_q <= fill_rd_idx;
+    if (fill_rd_valid) begin
+      fill_read_idx_q <= fill_rd_idx;
+      fill_read_copy  <= fill_lookup_copy;
+    end
     if (fill_read_q) fill_read_copy_q <= fill_read_copy;
   end
 
-  assign fill_read_copy  = fill_location_q[fill_read_idx_q];
   assign fill_write_copy = fill_read_q ? !fill_read_copy : 1'b0;
 
   for (genvar copy = 0; copy < NumFillCopies; copy++) begin : g_fill_copy
