@@ -7,6 +7,9 @@ module iny_snp_chk
     input logic                          link_active,
     input logic                          h2d_req_valid,
     input logic                          h2d_req_ready,
+    input h2d_req_op_e                   h2d_req_opcode,
+    input uqid_t                         h2d_req_uqid,
+    input line_addr_t                    h2d_req_addr,
     input logic                          h2d_req_credit_return,
     input logic                          accept_legal,
     input snp_trk_t                      free_idx,
@@ -45,8 +48,13 @@ module iny_snp_chk
     end
   end
 
+  snoop_op_t accepted_op[NumSnpTrk];
+
   always_ff @(posedge clk) begin
-    if (accept_legal) accepted_at[free_idx] <= cycle;
+    if (accept_legal) begin
+      accepted_at[free_idx] <= cycle;
+      accepted_op[free_idx] <= '{free_idx, h2d_req_opcode, h2d_req_addr, h2d_req_uqid};
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -98,6 +106,10 @@ module iny_snp_chk
     a_op_busy :
     assert property (@(posedge clk) disable iff (!rst_n || !link_active) op_valid[b] |-> busy[bank_op.snp_trk]);
 
+    a_op_fields :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                     op_valid[b] |-> (bank_op == accepted_op[bank_op.snp_trk]));
+
     a_op_bank :
     assert property (@(posedge clk) disable iff (!rst_n || !link_active) op_valid[b] |-> (bank_of(bank_op.line) == b));
 
@@ -127,6 +139,9 @@ bind iny_snp iny_snp_chk u_snp_chk (
     .link_active          (csr.link_active),
     .h2d_req_valid        (h2d_req_valid),
     .h2d_req_ready        (h2d_req_ready),
+    .h2d_req_opcode       (h2d_req_opcode),
+    .h2d_req_uqid         (h2d_req_uqid),
+    .h2d_req_addr         (h2d_req_addr),
     .h2d_req_credit_return(h2d_req_credit_return),
     .accept_legal         (accept_legal),
     .free_idx             (free_idx),

@@ -38,6 +38,12 @@ module iny_snp
     d2h_data_t line;
   } out_line_t;
 
+  typedef struct packed {
+    h2d_req_op_e opcode;
+    line_addr_t  line;
+    uqid_t       uqid;
+  } op_fields_t;
+
   if (H2dRspApplyLatency < 2) begin : g_bad_latency
     $error("iny_snp expects H2dRspApplyLatency of at least 2");
   end
@@ -59,8 +65,6 @@ module iny_snp
   trk_vec_t    has_data;  // array data in the buffer
   trk_vec_t    data_read;  // array data read towards D2H Data
   trk_vec_t    poison;
-  h2d_req_op_e opcode                                            [NumSnpTrk];
-  line_addr_t  line                                              [NumSnpTrk];
   uqid_t       uqid                                              [NumSnpTrk];
   d2h_rsp_op_e rsp_op                                            [NumSnpTrk];
 
@@ -94,11 +98,7 @@ module iny_snp
   assign accept_legal = accept && (h2d_req_opcode inside {SNP_DATA, SNP_INV, SNP_CUR});
 
   always_ff @(posedge clk) begin
-    if (accept_legal) begin
-      opcode[free_idx] <= h2d_req_opcode;
-      line[free_idx]   <= h2d_req_addr;
-      uqid[free_idx]   <= h2d_req_uqid;
-    end
+    if (accept_legal) uqid[free_idx] <= h2d_req_uqid;
   end
 
   // Every accepted H2D Req counts as a snoop, and an unknown opcode is also logged.
@@ -136,12 +136,40 @@ module iny_snp
   end
 
   // BANK QUEUES
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    snp_trk_t head;
-    logic     not_empty;
-    logic     pop;
+  // The fields of a snoop are written at accept into a register file of its bank, indexed by the
+  // tracker, and read when the snoop moves from the queue into the output register. A snoop that
+  // arrives at an empty queue is read at once, which keeps the latency of a plain queue. The read
+  // data is valid the cycle after the read and is then held, so the offer stays stable.
+  op_fields_t accept_fields;
+  bank_t      accept_bank;
 
-    assign pop = snp.op_valid[b] && snp.op_ready[b];
+  assign accept_fields = '{opcode: h2d_req_opcode, line: h2d_req_addr, uqid: h2d_req_uqid};
+  assign accept_bank   = bank_of(h2d_req_addr);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic       arrive;
+    snp_trk_t   queue_head;
+    logic       queue_not_empty;
+    logic       queue_push;
+    logic       queue_pop;
+    logic       pop;
+    logic       load;
+    logic       read;
+    snp_trk_t   read_idx;
+    logic       out_valid;
+    snp_trk_t   out_idx;
+    logic       fields_fresh;
+    op_fields_t rf_fields;
+    op_fields_t fields_hold;
+    op_fields_t out_fields;
+
+    assign arrive     = delay[DelayStages-1].valid && (delay[DelayStages-1].bank == bank_t'(b));
+    assign pop        = snp.op_valid[b] && snp.op_ready[b];
+    assign load       = !out_valid || pop;
+    assign read       = load && (queue_not_empty || arrive);
+    assign read_idx   = queue_not_empty ? queue_head : delay[DelayStages-1].snp_trk;
+    assign queue_pop  = load && queue_not_empty;
+    assign queue_push = arrive && !(load && !queue_not_empty);
 
     iny_fifo #(
         .Depth(NumSnpTrk),
@@ -149,11 +177,11 @@ module iny_snp
     ) u_queue (
         .clk      (clk),
         .rst_n    (fifo_rst_n),
-        .push     (delay[DelayStages-1].valid && (delay[DelayStages-1].bank == bank_t'(b))),
+        .push     (queue_push),
         .push_data(delay[DelayStages-1].snp_trk),
-        .pop      (pop),
-        .head     (head),
-        .not_empty(not_empty),
+        .pop      (queue_pop),
+        .head     (queue_head),
+        .not_empty(queue_not_empty),
         // Each queue holds at most the snoop trackers, so it cannot overflow.
         /* verilator lint_off PINCONNECTEMPTY */
         .full     (),
@@ -161,8 +189,39 @@ module iny_snp
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign snp.op_valid[b] = not_empty && link_active;
-    assign snp.op[b] = '{head, opcode[head], line[head], uqid[head]};
+    // A snoop is read no earlier than the cycle after its accept, so its fields are written.
+    iny_rf_1r1w #(
+        .Depth(NumSnpTrk),
+        .Width($bits(op_fields_t))
+    ) u_fields (
+        .clk    (clk),
+        .rd_en  (read),
+        .rd_addr(read_idx),
+        .rd_data(rf_fields),
+        .wr_en  (accept_legal && (accept_bank == bank_t'(b))),
+        .wr_addr(free_idx),
+        .wr_data(accept_fields),
+        .wr_mask('1)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!fifo_rst_n) begin
+        out_valid    <= 1'b0;
+        fields_fresh <= 1'b0;
+      end else begin
+        if (load) out_valid <= read;
+        fields_fresh <= read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read) out_idx <= read_idx;
+      if (fields_fresh) fields_hold <= rf_fields;
+    end
+
+    assign out_fields = fields_fresh ? rf_fields : fields_hold;
+    assign snp.op_valid[b] = out_valid && link_active;
+    assign snp.op[b] = '{out_idx, out_fields.opcode, out_fields.line, out_fields.uqid};
   end
 
   // RESPONSE OUTPUT
