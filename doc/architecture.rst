@@ -96,9 +96,17 @@ Units
 
 Every unit boundary is a SystemVerilog interface with modports (``rtl/if``). Boundaries that have one lane per port
 or per bank carry arrays indexed by port or bank, and each port instance drives only its own lane. RAMs sit behind
-two wrappers, ``iny_sram_1p`` (one port, no mask) and ``iny_rf_1r1w`` (one read and one masked write port). Under
-``INY_ASAP7`` they tile the ASAP7 fakeram and fakeregfile macros; otherwise they are behavioral models that start
-with random contents and return random data for a read that the macro leaves undefined.
+three wrappers, ``iny_sram_1p`` (one port, no mask), ``iny_sram_1p_reg`` (one port, with the request given a cycle
+ahead) and ``iny_rf_1r1w`` (one read and one masked write port). Under ``INY_ASAP7`` they tile the ASAP7 fakeram and
+fakeregfile macros; otherwise they are behavioral models that start with random contents and return random data for
+a read that the macro leaves undefined.
+
+``iny_sram_1p_reg`` registers the enable, write and address of each macro row in a row copy of its own, so no net
+drives the pins of more than one row. The data array uses it because the synthesis flow does not buffer high-fanout
+nets before placement, and a single address net into 48 macros did not meet the clock. The data bank keeps its head
+op in a register ahead of its queue, so the next head is known a cycle early. The request is the write held in the
+merge stage, or else a read for the next head. The head is read whether or not it issues, and a read that does not
+issue is repeated in the next cycle.
 
 AXI ports
 ---------
@@ -353,7 +361,7 @@ Memories
      - wrapper
    * - data, 576 bits per line
      - 4096 lines
-     - ``iny_sram_1p``, 16 rows of two fakeram7_256x256 and one fakeram_256x64
+     - ``iny_sram_1p_reg``, 16 rows of two fakeram7_256x256 and one fakeram_256x64
    * - tags, 16 per set in even and odd halves
      - 2 x 128 sets of 576 bits
      - ``iny_sram_1p``, three fakeram7_256x256 per half (fakeram7_64x256 in the layout build)
@@ -363,6 +371,12 @@ Memories
    * - fill buffer
      - 64 x 512
      - ``iny_sram_1p``
+   * - read tracker install fields, and a copy of the line for the D2H request
+     - 64 entries each
+     - ``iny_rf_1r1w``
+   * - snoop fields (opcode, line, UQID), one copy per bank
+     - 64 x 61
+     - ``iny_rf_1r1w``
 
 Data array ECC
 --------------

@@ -11,7 +11,8 @@ done
 
 work=${INY_SYNTH_WORK:-$repo/obj/synth}
 mkdir -p "$work"
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)")
+cores=${NUM_CORES:-$(nproc)}
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores")
 
 "${flow[@]}" synth
 

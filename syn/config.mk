@@ -15,8 +15,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl
 
-# The flow's default ABC speed script did not finish within an hour on this flat design of about
-# 835,000 cells, so the area script is used. It leaves high-fanout nets unbuffered until placement.
+# ABC runs the flow's area script. The speed script did not finish within an hour on this flat
+# design of about 800,000 cells, and the area script does. The area script leaves high-fanout nets
+# unbuffered until placement, so the RAM wrappers that drive many macros from one net register
+# the request per macro row instead.
 export ABC_AREA = 1
 
 # RAM MACROS

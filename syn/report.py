@@ -26,6 +26,17 @@ def unit_of(pin):
     return ".".join(parts[:-1][:3])
 
 
+def pin_of(point):
+    return point.split(" ")[0].replace("\\", "")
+
+
+def total_slack(text):
+    match = re.search(r"tns(?: max)?\s+(-?[\d.]+)", text)
+    if not match:
+        fail("no total negative slack in sta_tns.rpt")
+    return match.group(1)
+
+
 def cell_summary(text):
     cells = None
     area = None
@@ -63,7 +74,7 @@ def setup_paths(text):
         slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", block, re.M)
         if not end or not slack:
             fail("unparsed path in sta_setup_paths.rpt")
-        paths.append((float(slack.group(1)), unit_of(start), unit_of(end.group(1))))
+        paths.append((float(slack.group(1)), pin_of(start), pin_of(end.group(1))))
     if not paths:
         fail("no paths in sta_setup_paths.rpt")
     return paths
@@ -74,14 +85,17 @@ def main():
     cells, area, macros = cell_summary(read(reports / "synth_stat.txt"))
     setup = worst_slack(read(reports / "sta_worst_setup.rpt"), "sta_worst_setup.rpt")
     hold = worst_slack(read(reports / "sta_worst_hold.rpt"), "sta_worst_hold.rpt")
+    tns = total_slack(read(reports / "sta_tns.rpt"))
     paths = setup_paths(read(reports / "sta_setup_paths.rpt"))
 
     print(f"synth: cells {cells}, area {area:.0f} um2, macros {macros}")
-    print(f"synth: worst setup slack {setup} ps at {CLOCK_PS} ps, worst hold slack {hold} ps (ideal clock)")
+    print(f"synth: worst setup slack {setup} ps at {CLOCK_PS} ps, total {tns} ps, "
+          f"worst hold slack {hold} ps (ideal clock)")
     print(f"synth: full build {'exceeds' if cells > 40000 else 'is within'} 40,000 cells")
-    print("synth: worst setup paths (slack ps, start unit -> end unit)")
+    print("synth: worst setup paths (slack ps, start unit -> end unit, start point -> end point)")
     for slack, start, end in paths:
-        print(f"  {slack:9.1f}  {start} -> {end}")
+        print(f"  {slack:9.1f}  {unit_of(start)} -> {unit_of(end)}")
+        print(f"             {start} -> {end}")
 
 
 if __name__ == "__main__":
