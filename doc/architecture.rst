@@ -30,6 +30,10 @@ Sizes
      - 256
      - 4, 1 per bank
    * - write trackers
+     - 80
+     - 80
+     - 6
+   * - write CQIDs
      - 64
      - 64
      - 4
@@ -82,7 +86,8 @@ Units
    * - ``iny_mshr``
      - 64 read trackers per bank, CQID allocation, same-line CAM, fill buffer and install requests.
    * - ``iny_wb``
-     - 64 write trackers with a line buffer each: evictions, weak and strong writes, pulls, Bogus.
+     - 80 write trackers with a line buffer each and the 64 write CQIDs: evictions, weak and strong writes, pulls,
+       Bogus, timeouts.
    * - ``iny_snp``
      - 64 snoop trackers, H2D Req credits, snoop operations into the banks, responses and snoop data.
    * - ``iny_ord``
@@ -90,7 +95,8 @@ Units
    * - ``iny_d2h_arb``
      - Credit counters and output stages for the two-lane D2H Req, D2H Rsp and D2H Data.
    * - ``iny_h2d_in``
-     - H2D Rsp (two lanes) and H2D Data buffers and credits, CQID demultiplexing and legality checks.
+     - H2D Rsp (two lanes) and H2D Data buffers and credits, CQID demultiplexing with the write CQID table, and
+       legality checks.
    * - ``iny_maint``
      - APB registers, the recovery sweep and link status, error log, interrupt and counters.
 
@@ -236,7 +242,7 @@ Trackers and CQIDs
    * - 0 to 255
      - read trackers, bank in bits [7:6], index in bits [5:0]
    * - 256 to 319
-     - write trackers
+     - write CQIDs, bound to a write tracker from request issue to retirement
    * - 320 to 323
      - CLFlush trackers
    * - 324
@@ -245,7 +251,8 @@ Trackers and CQIDs
 A CQID stays reserved from its request until its last H2D message or link recovery, so a late message never reaches a
 reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. At most
 one write tracker is allocated per cycle across the four banks, granted in S2 and used in S3. Weak writes hold at
-most ``WEAK_WRITE_CAP`` write trackers so that evictions keep most of them.
+most ``WEAK_WRITE_CAP`` write trackers so that evictions keep most of them. Write trackers outnumber write CQIDs, and
+a write tracker is bound to a CQID only when its request is issued (see `Write trackers`_).
 
 A retired read tracker can be allocated again before the data bank has read its fill entry for the install. Its new
 request then waits in the bank's request queue until that read has happened, so H2D Data for the new use can never
@@ -259,6 +266,52 @@ tick the tracker is orphaned: it sends one install with ``timeout`` set, which a
 and leaves the tracker busy, and the TIMEOUT error is logged when that install is taken. The late messages then
 complete the tracker, and its normal install goes out with ``orphan`` set. An abort during recovery also frees an
 orphan, and answers the operation itself when the timeout install had not gone out yet.
+
+Write trackers
+--------------
+
+A write tracker is allocated in S3 and takes its line from the data array or the port write buffer, as before the
+CQID is known. ``iny_wb`` keeps a free vector of the 64 write CQIDs. The issue stage loads a request with the lowest
+free CQID that is not already on offer, and the CQID is bound to the tracker in the cycle the D2H scheduler takes the
+request. An offer that a snoop cancels leaves its CQID free. Binding writes the CQID into the tracker's register-file
+entry and into the write CQID table of ``iny_h2d_in``. Retirement reads the bound CQID from the register file, and
+one cycle later the CQID returns to the free vector and its table entry is cleared. Recovery frees every CQID with
+the trackers.
+
+``iny_h2d_in`` looks up a write CQID in its 64-entry table in the check stage and forwards the message with the
+tracker index. A write CQID with no valid entry is dropped there and logged as ILLEGAL_MESSAGE with address 0,
+because it names no tracker. Messages for a bound CQID go to the tracker, which judges the opcode and logs illegal
+ones with its own line.
+
+An unbound tracker behaves like an unissued one did before CQIDs were decoupled. It matches lookups, a snoop
+cancels it and takes its data, and operations to its line park on it. Every tracker ages from allocation. An
+unbound tracker that times out is orphaned, answers its AXI write with SLVERR, wakes what is parked on it, keeps its
+data, and still issues its request once a CQID is free. This covers the case of a host that answers reads but no
+writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
+after one timeout instead of parking for ever.
+
+The unit is split so that each part routes on its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``iny_wb``
+     - tracker state flags, allocation grant, line CAM, host answer decode, ages and the weak-write count
+   * - ``iny_wb_issue``
+     - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
+   * - ``iny_wb_retire``
+     - the two retire lanes, timeout answers, completions, CQID return and the error queue
+
+The line stays in flops because the CAM compares it every cycle. Fields read at one index per lane (the opcode and
+line of the offered request, the completion port and burst, the bound CQID and the line logged at retirement) are
+kept in ``iny_rf_1r1w`` copies, one per reader, written at allocation or binding and read one cycle ahead of use.
+
+Each retire lane serves one half of the trackers and either retires a tracker or answers a timeout. TIMEOUT events
+enter the unit's error queue, which drains one event a cycle, and a lane offers a timeout only while the queue has
+room. When many trackers time out on one tick the answers therefore leave at about one a cycle, which is the bound
+the interface specification gives.
 
 Flows
 -----

@@ -58,6 +58,10 @@ The top module has no parameters. A build is chosen by a define read in
      - 256 (64 per bank)
      - 4 (1 per bank)
    * - write trackers
+     - 80
+     - 80
+     - 6
+   * - write CQIDs
      - 64
      - 64
      - 4
@@ -561,8 +565,8 @@ CQID map
      - Read trackers (RdAny, RdShared, RdOwn, RdOwnNoData). CQID[7:6] is the
        bank of the line and CQID[5:0] the tracker within the bank.
    * - 256 to 319
-     - Write trackers (DirtyEvict, CleanEvict, CleanEvictNoData, WrInv,
-       ItoMWr, WOWrInv, WOWrInvF).
+     - Write CQIDs (DirtyEvict, CleanEvict, CleanEvictNoData, WrInv,
+       ItoMWr, WOWrInv, WOWrInvF), bound to write trackers at request issue.
    * - 320 to 323
      - CLFlush trackers.
    * - 324
@@ -571,6 +575,20 @@ CQID map
 A CQID is used again only after its tracker has retired. A tracker retires
 after its last expected H2D message, and after any pull data it owes has been
 committed to D2H Data. Link recovery frees every CQID.
+
+The full and layout builds have 80 write trackers and 64 write CQIDs (see
+`Builds`_ for the formal build). A write tracker is taken when its line
+operation is decided, and it is bound to a free write CQID only in the cycle
+its D2H Req transfers. The CQID stays bound until the tracker retires, and
+only then can another write-class request carry it. Which free CQID a request
+gets is not specified. At most 64 write-class requests are outstanding at
+once, and a tracker that holds no CQID waits for one before its request goes
+out.
+
+A write tracker whose request has not gone out still holds its line. Later
+operations to the line wait for it, and a snoop of the line cancels an evict
+and takes its data (see `Snoops`_). A miss whose victim is M waits for a free
+write tracker, never for a free write CQID.
 
 Channel rules
 =============
@@ -934,6 +952,8 @@ logs class ILLEGAL_MESSAGE:
 
 - a CQID above 324,
 - a CQID whose tracker is free,
+- a write CQID (256 to 319) that is bound to no write tracker, which
+  includes every write CQID whose last tracker has retired,
 - an opcode or GO state that the request does not allow (see `Legal
   answers`_), or one the tracker does not expect at that point, such as a
   second GO, a second H2D Data, H2D Data for RdOwnNoData or for any write
@@ -1259,6 +1279,34 @@ A tracker that times out is orphaned and class TIMEOUT is logged:
   completes with SLVERR without being issued.
 - A whole-cache flush that finds an orphaned tracker ends with an error (see
   `Whole-cache flush`_).
+
+Write trackers age from allocation whether or not they hold a CQID. One that
+times out before its request has gone out is orphaned like any other: its AXI
+line operation and every operation waiting on it complete with SLVERR, and
+TIMEOUT is logged with ID 4095. It keeps its line data and still sends its
+request once it is bound to a CQID, so the data of a DirtyEvict reaches the
+host exactly once. Until then a snoop of the line can still cancel it and take
+its data.
+
+As an example, take a host that stops answering write-class requests but
+still answers reads. All 64 write CQIDs time out and stay reserved. A read
+miss whose victim X is M then takes a spare write tracker for the DirtyEvict
+of X, which cannot go out. That tracker times out 7 to 8 tick periods after
+allocation, and from then on every read of X completes with SLVERR instead of
+waiting behind it.
+
+Write trackers answer their timeouts through two lanes shared with
+retirement, and the TIMEOUT events leave through a queue that takes one a
+cycle. When several write trackers time out on one tick, the bound of
+``8 * TIMEOUT_TICK + 16`` cycles therefore grows by two cycles for every
+other write tracker that times out on that tick, up to
+``8 * TIMEOUT_TICK + 174`` cycles when all 80 do. It holds while the host
+sends no illegal write-class H2D Rsp, because logging those delays the
+TIMEOUT events. A write tracker that has not issued its request counts from
+its allocation, which comes no later than the D2H Req of the read or
+ownership miss that chose it as the victim. A weak or strong write allocates
+its tracker after all its W data has been accepted, with no event at the
+ports.
 
 Reset and link recovery
 =======================
@@ -1723,7 +1771,8 @@ Error classes
    * - 7
      - TIMEOUT
      - CQID
-     - A tracker reached the age limit and was orphaned.
+     - A tracker reached the age limit and was orphaned. A write tracker
+       that holds no CQID logs ID 4095.
    * - 8
      - DIRTY_LOST
      - none
@@ -1738,7 +1787,8 @@ Error classes
 together on the first error seen while ``VALID`` is 0. Every class except
 ECC_CORRECTED loads them, because a corrected error needs no follow-up. The address is the
 line address of the tracker, snoop or line concerned. It is 0 for class 9
-and for an illegal H2D Rsp or Data whose CQID names no busy tracker. When two errors occur in one
+and for an illegal H2D Rsp or Data whose CQID names no busy tracker (an
+unbound write CQID among them). When two errors occur in one
 cycle the lower class number is recorded. Counts and status bits take every
 error, recorded or not.
 
@@ -1764,7 +1814,7 @@ The harness measures these targets in ``make test``:
      - at most 64 cycles
 
 Line rate is 64 bytes per cycle at 425 MHz in each direction. With 64 write
-trackers and host answers drawn from 200 to 900 ns, Little's law bounds D2H
+CQIDs and host answers drawn from 200 to 900 ns, Little's law bounds D2H
 write data to about 0.67 lines per cycle at best and 0.26 at the mean latency,
 so the D2H half of the ``mixed`` target cannot be met at those latencies. The
 harness still measures it against the target and reports it as a known
