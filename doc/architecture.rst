@@ -281,7 +281,8 @@ the trackers.
 ``iny_h2d_in`` looks up a write CQID in its 64-entry table in the check stage and forwards the message with the
 tracker index. A write CQID with no valid entry is dropped there and logged as ILLEGAL_MESSAGE with address 0,
 because it names no tracker. Messages for a bound CQID go to the tracker, which judges the opcode and logs illegal
-ones with its own line.
+ones with its own line. The binding also writes the request's line into a register file of ``iny_h2d_in``, read as
+H2D Data is accepted, so Data sent to a bound write CQID is logged with the tracker's line.
 
 An unbound tracker behaves like an unissued one did before CQIDs were decoupled. It matches lookups, a snoop
 cancels it and takes its data, and operations to its line park on it. Every tracker ages from allocation. An
@@ -304,9 +305,11 @@ The unit is split so that each part routes on its own:
    * - ``iny_wb_retire``
      - the two retire lanes, timeout answers, completions, CQID return and the error queue
 
-The line stays in flops because the CAM compares it every cycle. Fields read at one index per lane (the opcode and
-line of the offered request, the completion port and burst, the bound CQID and the line logged at retirement) are
-kept in ``iny_rf_1r1w`` copies, one per reader, written at allocation or binding and read one cycle ahead of use.
+The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
+answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader, written
+at allocation or binding and read one cycle ahead of use: the opcode and line of the offered request, the completion
+port and burst, the bound CQID and the line logged by each retire lane, and the line logged by each answer lane.
+Lane 0 retires the even trackers and lane 1 the odd ones, so each lane reads a register file half as deep.
 
 Each retire lane serves one half of the trackers and either retires a tracker or answers a timeout. TIMEOUT events
 enter the unit's error queue, which drains one event a cycle, and a lane offers a timeout only while the queue has

@@ -578,12 +578,12 @@ committed to D2H Data. Link recovery frees every CQID.
 
 The full and layout builds have 80 write trackers and 64 write CQIDs (see
 `Builds`_ for the formal build). A write tracker is taken when its line
-operation is decided, and it is bound to a free write CQID only in the cycle
-its D2H Req transfers. The CQID stays bound until the tracker retires, and
-only then can another write-class request carry it. Which free CQID a request
-gets is not specified. At most 64 write-class requests are outstanding at
-once, and a tracker that holds no CQID waits for one before its request goes
-out.
+operation is decided, and it is bound to a free write CQID when its request is
+issued, which is no later than the first cycle the request is valid on D2H
+Req. The CQID stays bound until the tracker retires, and only then can another
+write-class request carry it. Which free CQID a request gets is not specified.
+At most 64 write-class requests are outstanding at once, and a tracker that
+holds no CQID waits for one before its request goes out.
 
 A write tracker whose request has not gone out still holds its line. Later
 operations to the line wait for it, and a snoop of the line cancels an evict
