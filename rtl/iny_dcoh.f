@@ -52,4 +52,5 @@ rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
 rtl/core/iny_wb.sv
 rtl/core/iny_wb_issue.sv
+rtl/core/iny_wb_retire.sv
 rtl/iny_dcoh.sv

@@ -5,17 +5,20 @@ package iny_pkg;
 `ifdef INY_FORMAL
   localparam int unsigned SetsPerBank = 4;
   localparam int unsigned RdTrkPerBank = 1;
-  localparam int unsigned NumWrTrk = 4;
+  localparam int unsigned NumWrTrk = 6;
+  localparam int unsigned NumWrCqid = 4;
   localparam int unsigned NumSnpTrk = 4;
 `elsif INY_CACHE_256K
   localparam int unsigned SetsPerBank = 64;
   localparam int unsigned RdTrkPerBank = 64;
-  localparam int unsigned NumWrTrk = 64;
+  localparam int unsigned NumWrTrk = 80;  // spare trackers let victims wait for a CQID, not for a tracker
+  localparam int unsigned NumWrCqid = 64;
   localparam int unsigned NumSnpTrk = 64;
 `else
   localparam int unsigned SetsPerBank = 256;
   localparam int unsigned RdTrkPerBank = 64;
-  localparam int unsigned NumWrTrk = 64;
+  localparam int unsigned NumWrTrk = 80;  // spare trackers let victims wait for a CQID, not for a tracker
+  localparam int unsigned NumWrCqid = 64;
   localparam int unsigned NumSnpTrk = 64;
 `endif
 
@@ -55,6 +58,7 @@ package iny_pkg;
   localparam int unsigned TagW = LineAddrW - BankW - SetW;
   localparam int unsigned RdTrkW = (RdTrkPerBank > 1) ? $clog2(RdTrkPerBank) : 1;
   localparam int unsigned WrTrkW = $clog2(NumWrTrk);
+  localparam int unsigned WrCqidW = $clog2(NumWrCqid);
   localparam int unsigned SnpTrkW = $clog2(NumSnpTrk);
   localparam int unsigned ClfTrkW = $clog2(NumClfTrk);
   localparam int unsigned RobW = $clog2(RobDepth);
@@ -77,6 +81,7 @@ package iny_pkg;
   typedef logic [TagW-1:0] tag_t;
   typedef logic [RdTrkW-1:0] rd_trk_t;
   typedef logic [WrTrkW-1:0] wr_trk_t;
+  typedef logic [WrCqidW-1:0] wr_cqid_t;
   typedef logic [SnpTrkW-1:0] snp_trk_t;
   typedef logic [ClfTrkW-1:0] clf_trk_t;
   typedef logic [RobW-1:0] rob_slot_t;
@@ -103,6 +108,7 @@ package iny_pkg;
   // CQID MAP
   localparam int unsigned CqidWrBase = 256;
   localparam int unsigned CqidClfBase = 320;
+  localparam int unsigned ErrTagNoCqid = 4095;  // TIMEOUT of a write tracker not yet bound to a CQID
   localparam int unsigned CqidCacheFlushed = 324;
 
   // LINK OPCODES
@@ -437,8 +443,8 @@ package iny_pkg;
     return cqid;
   endfunction
 
-  function automatic cqid_t wr_cqid(wr_trk_t wr_trk);
-    return cqid_t'(CqidWrBase) + cqid_t'(wr_trk);
+  function automatic cqid_t wr_cqid(wr_cqid_t wr_cqid_idx);
+    return cqid_t'(CqidWrBase) + cqid_t'(wr_cqid_idx);
   endfunction
 
 endpackage

@@ -52,7 +52,7 @@ module iny_h2d_in
   // CQID DECODE
   function automatic dest_e dest_of(cqid_t cqid);
     if ((cqid < cqid_t'(CqidWrBase)) && ({2'b00, cqid[5:0]} < 8'(RdTrkPerBank))) return DEST_RD;
-    if ((cqid >= cqid_t'(CqidWrBase)) && (cqid < cqid_t'(CqidWrBase + NumWrTrk))) return DEST_WR;
+    if ((cqid >= cqid_t'(CqidWrBase)) && (cqid < cqid_t'(CqidWrBase + NumWrCqid))) return DEST_WR;
     if ((cqid >= cqid_t'(CqidClfBase)) && (cqid < cqid_t'(CqidClfBase + NumClfTrk))) return DEST_CLF;
     if (cqid == cqid_t'(CqidCacheFlushed)) return DEST_CACHE_FLUSHED;
     return DEST_NONE;
@@ -105,10 +105,34 @@ module iny_h2d_in
           uqid: h2d_rsp1_uqid
       };
 
+  // WRITE CQID TABLE
+  // Bindings are written when the D2H scheduler takes a write-class request, so no legal answer can
+  // meet its own binding in the check stage.
+  logic    [NumWrCqid-1:0] wr_bound;
+  wr_trk_t                 wr_entry [NumWrCqid];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_bound <= '0;
+    end else if (!link_active_now) begin
+      wr_bound <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (h2d_wt.release_valid[lane]) wr_bound[h2d_wt.release_cqid[lane]] <= 1'b0;
+      end
+      if (h2d_wt.bind_valid) wr_bound[h2d_wt.bind_cqid] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (h2d_wt.bind_valid) wr_entry[h2d_wt.bind_cqid] <= h2d_wt.bind_idx;
+  end
+
   // RSP CHECK STAGE
   logic     [NumLanes-1:0] check_valid;
   h2d_rsp_t                check_rsp                                                  [NumLanes];
   dest_e                   check_dest                                                 [NumLanes];
+  wr_trk_t                 check_wr_idx                                               [NumLanes];
   logic     [NumLanes-1:0] check_legal;
   logic     [NumLanes-1:0] check_go_once;  // a GO that only one may reach its tracker
 
@@ -116,6 +140,7 @@ module iny_h2d_in
   logic     [NumLanes-1:0] apply_valid;
   h2d_rsp_t                apply_rsp                                                  [NumLanes];
   dest_e                   apply_dest                                                 [NumLanes];
+  wr_trk_t                 apply_wr_idx                                               [NumLanes];
   logic     [NumLanes-1:0] apply_go_once;
 
   always_ff @(posedge clk) begin
@@ -137,6 +162,7 @@ module iny_h2d_in
     for (int lane = 0; lane < NumLanes; lane++) begin
       cqid_t    cqid;
       rd_flat_t flat;
+      wr_cqid_t wr_cqid_idx;
       wr_trk_t  wr_idx;
       clf_trk_t clf_idx;
       logic     is_go;
@@ -144,7 +170,9 @@ module iny_h2d_in
 
       cqid = check_rsp[lane].cqid;
       flat = rd_flat_of(cqid[6+:BankW], cqid[RdTrkW-1:0]);
-      wr_idx = cqid[WrTrkW-1:0];
+      wr_cqid_idx = cqid[WrCqidW-1:0];
+      wr_idx = wr_entry[wr_cqid_idx];
+      check_wr_idx[lane] = wr_idx;
       clf_idx = cqid[ClfTrkW-1:0];
       is_go = (check_rsp[lane].opcode == H2D_GO);
       check_dest[lane] = dest_of(cqid);
@@ -160,7 +188,7 @@ module iny_h2d_in
               go_state_allowed(check_rsp[lane].go_state, h2d_rt.shared_only[flat], h2d_rt.own[flat]);
         end
         DEST_WR: begin
-          check_legal[lane] = h2d_wt.busy[wr_idx] && h2d_wt.expect_rsp[wr_idx];
+          check_legal[lane] = wr_bound[wr_cqid_idx] && h2d_wt.busy[wr_idx] && h2d_wt.expect_rsp[wr_idx];
         end
         DEST_CLF: begin
           check_legal[lane] = is_go && (check_rsp[lane].go_state == GO_I) && h2d_maint.clf_busy[clf_idx] && !go_seen;
@@ -194,8 +222,9 @@ module iny_h2d_in
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (check_valid[lane]) begin
-        apply_rsp[lane]  <= check_rsp[lane];
-        apply_dest[lane] <= check_legal[lane] ? check_dest[lane] : DEST_NONE;
+        apply_rsp[lane]    <= check_rsp[lane];
+        apply_dest[lane]   <= check_legal[lane] ? check_dest[lane] : DEST_NONE;
+        apply_wr_idx[lane] <= check_wr_idx[lane];
       end
     end
   end
@@ -216,7 +245,8 @@ module iny_h2d_in
     assign h2d_rt.rsp_go_state[lane] = apply_rsp[lane].go_state;
 
     assign h2d_wt.rsp_valid[lane] = apply_live[lane] && (apply_dest[lane] == DEST_WR);
-    assign h2d_wt.rsp_idx[lane] = apply_rsp[lane].cqid[WrTrkW-1:0];
+    assign h2d_wt.rsp_idx[lane] = apply_wr_idx[lane];
+    assign h2d_wt.rsp_cqid[lane] = apply_rsp[lane].cqid[WrCqidW-1:0];
     assign h2d_wt.rsp_opcode[lane] = apply_rsp[lane].opcode;
     assign h2d_wt.rsp_go_state[lane] = apply_rsp[lane].go_state;
     assign h2d_wt.rsp_uqid[lane] = apply_rsp[lane].uqid;
@@ -240,11 +270,18 @@ module iny_h2d_in
   logic       data_check_legal;
   rd_flat_t   data_check_flat;
 
+  logic       data_check_wr_named;  // a bound write CQID, whose tracker takes no H2D Data
+  line_addr_t data_check_wr_line;
+  line_addr_t data_check_bind_line;
+  line_addr_t data_check_rf_line;
+  logic       data_check_bypass;
+
   logic       data_apply_valid;
   logic       data_apply_legal;
   cqid_t      data_apply_cqid;
   line_data_t data_apply_data;
   logic       data_apply_poison;
+  line_addr_t data_apply_line;
   logic       data_drop;
   logic       data_forward;
 
@@ -265,6 +302,34 @@ module iny_h2d_in
       data_check_poison <= h2d_data_poison;
     end
   end
+
+  // WRITE CQID LINES
+  // Read when H2D Data is accepted, so an illegal Data for a bound write CQID logs the line of its
+  // tracker. A binding in the accept cycle is taken from the bind port, because the register file
+  // returns an undefined word for a read of the row it writes.
+  iny_rf_1r1w #(
+      .Depth(NumWrCqid),
+      .Width(LineAddrW)
+  ) u_wr_line (
+      .clk    (clk),
+      .rd_en  (data_accept),
+      .rd_addr(h2d_data_cqid[WrCqidW-1:0]),
+      .rd_data(data_check_rf_line),
+      .wr_en  (h2d_wt.bind_valid),
+      .wr_addr(h2d_wt.bind_cqid),
+      .wr_data(h2d_wt.bind_line),
+      .wr_mask({LineAddrW{1'b1}})
+  );
+
+  always_ff @(posedge clk) begin
+    if (data_accept) begin
+      data_check_bypass    <= h2d_wt.bind_valid && (h2d_wt.bind_cqid == h2d_data_cqid[WrCqidW-1:0]);
+      data_check_bind_line <= h2d_wt.bind_line;
+    end
+  end
+
+  assign data_check_wr_line = data_check_bypass ? data_check_bind_line : data_check_rf_line;
+  assign data_check_wr_named = (dest_of(data_check_cqid) == DEST_WR) && wr_bound[data_check_cqid[WrCqidW-1:0]];
 
   assign data_check_flat = rd_flat_of(data_check_cqid[6+:BankW], data_check_cqid[RdTrkW-1:0]);
   assign data_check_legal = (dest_of(
@@ -288,6 +353,7 @@ module iny_h2d_in
       data_apply_cqid   <= data_check_cqid;
       data_apply_data   <= data_check_data;
       data_apply_poison <= data_check_poison;
+      data_apply_line   <= data_check_wr_named ? data_check_wr_line : '0;
     end
   end
 
@@ -341,11 +407,18 @@ module iny_h2d_in
   end
 
   // ERROR LANE
+  // An H2D Rsp is dropped here only when its CQID names no tracker that takes it, so it logs
+  // address 0. A dropped H2D Data for a bound write CQID logs the line of that tracker.
+  typedef struct packed {
+    cqid_t      cqid;
+    line_addr_t line;
+  } dropped_t;
+
   logic       [NumErrInputs-1:0] err_push;
-  cqid_t                         err_push_cqid [NumErrInputs];
+  dropped_t                      err_push_entry[NumErrInputs];
   logic       [NumErrInputs-1:0] err_not_empty;
   logic       [NumErrInputs-1:0] err_full;
-  cqid_t                         err_head      [NumErrInputs];
+  dropped_t                      err_head      [NumErrInputs];
   err_event_t                    err_head_event[NumErrInputs];
   logic       [NumErrInputs-1:0] err_taken;
 
@@ -357,21 +430,21 @@ module iny_h2d_in
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (src < NumLanes) begin : g_rsp
-      assign err_push[src]      = rsp_drop[src] && !err_full[src];
-      assign err_push_cqid[src] = apply_rsp[src].cqid;
+      assign err_push[src]       = rsp_drop[src] && !err_full[src];
+      assign err_push_entry[src] = '{cqid: apply_rsp[src].cqid, line: '0};
     end else begin : g_data
-      assign err_push[src]      = data_drop && !err_full[src];
-      assign err_push_cqid[src] = data_apply_cqid;
+      assign err_push[src]       = data_drop && !err_full[src];
+      assign err_push_entry[src] = '{cqid: data_apply_cqid, line: data_apply_line};
     end
 
     iny_fifo #(
         .Depth(ErrQueueDepth),
-        .Width(CqidW)
+        .Width($bits(dropped_t))
     ) u_err_queue (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (err_push[src]),
-        .push_data(err_push_cqid[src]),
+        .push_data(err_push_entry[src]),
         .pop      (err_taken[src]),
         .head     (err_head[src]),
         .not_empty(err_not_empty[src]),
@@ -379,8 +452,7 @@ module iny_h2d_in
         .count    (count)
     );
 
-    // The tracker line is not known here, so the logged address is zero.
-    assign err_head_event[src] = '{err_class: ERR_PROTOCOL, tag: err_head[src], line: '0};
+    assign err_head_event[src] = '{err_class: ERR_PROTOCOL, tag: err_head[src].cqid, line: err_head[src].line};
   end
 
   iny_err_merge #(

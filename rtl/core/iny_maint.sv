@@ -184,8 +184,8 @@ module iny_maint
     csr.ctrl.timeout_tick = timeout_tick;
     if (weak_write_cap == '0) begin
       csr.ctrl.weak_write_cap = (WrTrkW + 1)'(1);
-    end else if (weak_write_cap > 7'(NumWrTrk)) begin
-      csr.ctrl.weak_write_cap = (WrTrkW + 1)'(NumWrTrk);
+    end else if (weak_write_cap > 7'(NumWrCqid)) begin
+      csr.ctrl.weak_write_cap = (WrTrkW + 1)'(NumWrCqid);
     end else begin
       csr.ctrl.weak_write_cap = (WrTrkW + 1)'(weak_write_cap);
     end

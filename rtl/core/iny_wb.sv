@@ -1,4 +1,4 @@
-// Write trackers: allocation, host answers, snoop actions, retirement and completions.
+// Write trackers: allocation, line CAM, host answers, snoop actions and ages.
 module iny_wb
   import iny_pkg::*;
 (
@@ -16,11 +16,6 @@ module iny_wb
 
   localparam int unsigned CmplLane = CmplSrcWb;
   localparam int unsigned ErrLane = ErrSrcWb;
-  localparam int unsigned HalfTrk = NumWrTrk / 2;
-  localparam int unsigned ErrDepth = 16;
-  localparam int unsigned ErrPtrW = $clog2(ErrDepth);
-  localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
-  localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
   localparam int unsigned AgeW = 3;
   localparam int unsigned TickW = 24;
 
@@ -122,7 +117,6 @@ module iny_wb
   uqid_t       pull_uqid      [NumWrTrk];
   uqid_t       fwd_uqid       [NumWrTrk];
   port_t       cmpl_port      [NumWrTrk];
-  burst_t      cmpl_burst     [NumWrTrk];
 
   logic        abort;
   trk_vec_t    snoop_block;
@@ -232,8 +226,8 @@ module iny_wb
   logic    [1:0] rsp_apply;
   answer_t       answer    [2];
 
-  assign rsp_apply[0] = h2d_wt.rsp_valid[0] && busy[h2d_wt.rsp_idx[0]] && !abort;
-  assign rsp_apply[1] = h2d_wt.rsp_valid[1] && busy[h2d_wt.rsp_idx[1]] && !abort;
+  assign rsp_apply[0] = h2d_wt.rsp_valid[0] && busy[h2d_wt.rsp_idx[0]] && req_issued[h2d_wt.rsp_idx[0]] && !abort;
+  assign rsp_apply[1] = h2d_wt.rsp_valid[1] && busy[h2d_wt.rsp_idx[1]] && req_issued[h2d_wt.rsp_idx[1]] && !abort;
   assign answer[0] = answer0;
   assign answer[1] = answer1;
 
@@ -366,10 +360,9 @@ module iny_wb
 
   always_ff @(posedge clk) begin
     if (alloc_any) begin
-      opcode[gnt_idx_q]     <= alloc_pick.opcode;
-      line[gnt_idx_q]       <= alloc_pick.line;
-      cmpl_port[gnt_idx_q]  <= alloc_pick.port;
-      cmpl_burst[gnt_idx_q] <= alloc_pick.burst;
+      opcode[gnt_idx_q]    <= alloc_pick.opcode;
+      line[gnt_idx_q]      <= alloc_pick.line;
+      cmpl_port[gnt_idx_q] <= alloc_pick.port;
     end
     for (int lane = 0; lane < 2; lane++) begin
       if (rsp_apply[lane] && answer[lane].take_pull) pull_uqid[h2d_wt.rsp_idx[lane]] <= h2d_wt.rsp_uqid[lane];
@@ -501,20 +494,32 @@ module iny_wb
   assign fwd_ready   = fwd_pending & has_data;
   assign pull_ready  = pull_pending & ~snoop_block;
 
+  logic     [NumWrCqid-1:0] cqid_free;
+  logic     [          1:0] release_valid;
+  wr_cqid_t                 release_cqid  [2];
+
   iny_wb_issue u_issue (
       .clk           (clk),
       .rst_n         (rst_n),
       .link_active   (csr.link_active),
+      .alloc_valid   (alloc_any),
+      .alloc_idx     (gnt_idx_q),
+      .alloc_opcode  (alloc_pick.opcode),
+      .alloc_line    (alloc_pick.line),
       .issue_ready   (issue_ready),
       .cancelled     (cancelled),
       .snoop_valid   (wt.snoop_valid),
       .snoop_idx     (wt.snoop_idx),
-      .opcode        (opcode),
-      .line          (line),
       .issue_take    (issue_take),
       .req_valid     (d2h.req_valid[ReqSrcWb]),
       .req           (d2h.req[ReqSrcWb]),
       .req_ready     (d2h.req_ready[ReqSrcWb]),
+      .bind_valid    (h2d_wt.bind_valid),
+      .bind_cqid     (h2d_wt.bind_cqid),
+      .bind_idx      (h2d_wt.bind_idx),
+      .release_valid (release_valid),
+      .release_cqid  (release_cqid),
+      .cqid_free     (cqid_free),
       .fwd_ready     (fwd_ready),
       .pull_ready    (pull_ready),
       .pull_uqid     (pull_uqid),
@@ -533,138 +538,74 @@ module iny_wb
       .wr_data_ready (d2h.wr_data_ready)
   );
 
-  // RETIREMENT AND TIMEOUT COMPLETION
-  // Two lanes, one per half of the trackers, each feeding one completion lane. A lane either retires
-  // a tracker or answers the AXI write of a timed-out one, and a tracker ready to retire goes first.
-  trk_vec_t                done;
-  trk_vec_t                dirty_lost;
-  logic                    err_room_retire;
-  logic     [NumWrTrk-1:0] retire_req;
-  logic     [NumWrTrk-1:0] timeout_req;
-  logic     [NumWrTrk-1:0] lane_req;
-  logic     [ HalfTrk-1:0] lane_gnt        [2];
-  logic     [         1:0] lane_valid;
-  logic     [         1:0] lane_timeout;
-  logic     [         1:0] retire_valid;
-  wr_trk_t                 retire_idx      [2];
+  // RETIREMENT, TIMEOUT ANSWERS AND ERRORS
+  trk_vec_t         done;
+  trk_vec_t         dirty_lost;
+  logic       [1:0] answer_log;
+  logic       [1:0] answer_log_drop;
+  err_class_e       answer_class    [2];
+  wr_trk_t          answer_idx      [2];
+  wr_cqid_t         answer_cqid     [2];
 
   assign dirty_lost = is_dirty & ~data_left & ~pull_committed;
   assign done = busy & (abort ? '1 : (~fwd_pending & ~pull_pending & (has_data | ~expects_data) &
       (cancelled | (go_seen & ~need_ext))));
-  assign retire_req = done & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
-  assign timeout_req = (abort || !err_room_retire) ? '0 : (timed_out & waiting & ~retire_req);
-  assign lane_req = retire_req | timeout_req;
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_retire
-    iny_rr_arb #(
-        .Width(HalfTrk)
-    ) u_retire_arb (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .request(lane_req[lane*HalfTrk+:HalfTrk]),
-        .advance(1'b1),
-        .grant  (lane_gnt[lane])
-    );
-
-    always_comb begin
-      retire_idx[lane] = '0;
-      for (int i = 0; i < HalfTrk; i++) begin
-        if (lane_gnt[lane][i]) retire_idx[lane] = wr_trk_t'(lane * HalfTrk + i);
-      end
-    end
-
-    assign lane_valid[lane] = (lane_gnt[lane] != '0);
-    assign retire[lane*HalfTrk+:HalfTrk] = lane_gnt[lane] & retire_req[lane*HalfTrk+:HalfTrk];
-    assign orphan_take[lane*HalfTrk+:HalfTrk] = lane_gnt[lane] & timeout_req[lane*HalfTrk+:HalfTrk];
-    assign retire_valid[lane] = lane_valid[lane] && retire_req[retire_idx[lane]];
-    assign lane_timeout[lane] = lane_valid[lane] && !retire_req[retire_idx[lane]];
-    assign weak_retire[lane] = retire_valid[lane] && weak_write[retire_idx[lane]];
-  end
-
-  // COMPLETIONS
-  // An orphan retires without a completion because its timeout already answered the write.
-  logic        [1:0] cmpl_valid_q;
-  completion_t       cmpl_q       [2];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmpl_valid_q <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        cmpl_valid_q[lane] <= lane_valid[lane] && complete[retire_idx[lane]] &&
-            (lane_timeout[lane] || !orphaned[retire_idx[lane]]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      cmpl_q[lane].port       <= cmpl_port[retire_idx[lane]];
-      cmpl_q[lane].burst      <= cmpl_burst[retire_idx[lane]];
-      cmpl_q[lane].error      <= error[retire_idx[lane]] || abort || lane_timeout[lane];
-      cmpl_q[lane].weak_write <= weak_write[retire_idx[lane]];
-    end
-  end
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_cmpl
-    assign cmpl.valid[CmplLane+lane] = cmpl_valid_q[lane];
-    assign cmpl.cmpl[CmplLane+lane]  = cmpl_q[lane];
-  end
-
-  // ERROR EVENTS
-  // Up to four events a cycle go into a small queue that drains one a cycle. Retirements that log
-  // wait for room, answers are dropped only when the host keeps sending illegal answers faster.
-  err_event_t                 err_slots     [ ErrDepth];
-  logic       [  ErrPtrW-1:0] err_rd_ptr;
-  logic       [  ErrPtrW-1:0] err_wr_ptr;
-  logic       [ErrCountW-1:0] err_count;
-  logic       [ErrPushes-1:0] err_push;
-  err_event_t                 err_push_event[ErrPushes];
-  logic                       err_room_rsp;
-  logic                       err_pop;
-
-  assign err_room_retire = (err_count <= ErrCountW'(ErrDepth - ErrPushes));
-  assign err_room_rsp = (err_count <= ErrCountW'(ErrDepth - 2));
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      err_push[lane] = rsp_apply[lane] && answer[lane].log && err_room_rsp;
-      err_push_event[lane] = '{answer[lane].log_class, wr_cqid(h2d_wt.rsp_idx[lane]), line[h2d_wt.rsp_idx[lane]]};
-      err_push[2+lane] = lane_timeout[lane] || (retire_valid[lane] && abort && dirty_lost[retire_idx[lane]]);
-      if (lane_timeout[lane]) begin
-        err_push_event[2+lane] = '{ERR_TIMEOUT, wr_cqid(retire_idx[lane]), line[retire_idx[lane]]};
-      end else begin
-        err_push_event[2+lane] = '{ERR_DIRTY_LOST, '0, line[retire_idx[lane]]};
-      end
+      answer_log[lane]   = rsp_apply[lane] && answer[lane].log;
+      answer_class[lane] = answer[lane].log_class;
+      answer_idx[lane]   = h2d_wt.rsp_idx[lane];
+      answer_cqid[lane]  = h2d_wt.rsp_cqid[lane];
     end
   end
 
-  assign err_pop = (err_count != '0);
+  logic        [1:0] cmpl_valid;
+  completion_t       cmpl_out   [2];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_rd_ptr <= '0;
-      err_wr_ptr <= '0;
-      err_count  <= '0;
-    end else begin
-      err_rd_ptr <= err_rd_ptr + ErrPtrW'(err_pop);
-      err_wr_ptr <= err_wr_ptr + ErrPtrW'($countones(err_push));
-      err_count  <= err_count + ErrCountW'($countones(err_push)) - ErrCountW'(err_pop);
-    end
+  for (genvar lane = 0; lane < 2; lane++) begin : g_cmpl
+    assign cmpl.valid[CmplLane+lane] = cmpl_valid[lane];
+    assign cmpl.cmpl[CmplLane+lane]  = cmpl_out[lane];
   end
 
-  always_ff @(posedge clk) begin
-    logic [ErrPtrW-1:0] slot;
-    slot = err_wr_ptr;
-    for (int k = 0; k < ErrPushes; k++) begin
-      if (err_push[k]) begin
-        err_slots[slot] <= err_push_event[k];
-        slot = slot + 1'b1;
-      end
-    end
-  end
+  assign h2d_wt.bind_line     = d2h.req[ReqSrcWb].line;
+  assign h2d_wt.release_valid = release_valid;
+  assign h2d_wt.release_cqid  = release_cqid;
 
-  assign events.err_valid[ErrLane] = err_pop;
-  assign events.err[ErrLane] = err_slots[err_rd_ptr];
+  iny_wb_retire u_retire (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .alloc_valid    (alloc_any),
+      .alloc_idx      (gnt_idx_q),
+      .alloc_line     (alloc_pick.line),
+      .alloc_port     (alloc_pick.port),
+      .alloc_burst    (alloc_pick.burst),
+      .bind_valid     (h2d_wt.bind_valid),
+      .bind_idx       (h2d_wt.bind_idx),
+      .bind_cqid      (h2d_wt.bind_cqid),
+      .done           (done),
+      .dirty_lost     (dirty_lost),
+      .timeout_ready  (timed_out & waiting),
+      .bound          (req_issued),
+      .orphaned       (orphaned),
+      .complete       (complete),
+      .error          (error),
+      .weak_write     (weak_write),
+      .retire         (retire),
+      .orphan_take    (orphan_take),
+      .weak_retire    (weak_retire),
+      .release_valid  (release_valid),
+      .release_cqid   (release_cqid),
+      .answer_log     (answer_log),
+      .answer_class   (answer_class),
+      .answer_idx     (answer_idx),
+      .answer_cqid    (answer_cqid),
+      .answer_log_drop(answer_log_drop),
+      .cmpl_valid     (cmpl_valid),
+      .cmpl           (cmpl_out),
+      .err_valid      (events.err_valid[ErrLane]),
+      .err            (events.err[ErrLane])
+  );
 
 endmodule

@@ -1,4 +1,4 @@
-// Write-tracker request issue, data buffer and pull or snoop data towards D2H.
+// Write-tracker request issue with CQID binding, data buffer and pull or snoop data towards D2H.
 module iny_wb_issue
   import iny_pkg::*;
 (
@@ -6,17 +6,29 @@ module iny_wb_issue
     input logic rst_n,
     input logic link_active,
 
+    // request fields, written at allocation
+    input logic        alloc_valid,
+    input wr_trk_t     alloc_idx,
+    input d2h_req_op_e alloc_opcode,
+    input line_addr_t  alloc_line,
+
     // requests
-    input  logic        [NumWrTrk-1:0] issue_ready,
-    input  logic        [NumWrTrk-1:0] cancelled,
-    input  logic        [NumBanks-1:0] snoop_valid,
-    input  wr_trk_t                    snoop_idx  [NumBanks],
-    input  d2h_req_op_e                opcode     [NumWrTrk],
-    input  line_addr_t                 line       [NumWrTrk],
-    output logic        [NumWrTrk-1:0] issue_take,
-    output logic                       req_valid,
-    output d2h_req_t                   req,
-    input  logic                       req_ready,
+    input  logic     [NumWrTrk-1:0] issue_ready,
+    input  logic     [NumWrTrk-1:0] cancelled,
+    input  logic     [NumBanks-1:0] snoop_valid,
+    input  wr_trk_t                 snoop_idx  [NumBanks],
+    output logic     [NumWrTrk-1:0] issue_take,
+    output logic                    req_valid,
+    output d2h_req_t                req,
+    input  logic                    req_ready,
+
+    // write CQIDs
+    output logic                     bind_valid,
+    output wr_cqid_t                 bind_cqid,
+    output wr_trk_t                  bind_idx,
+    input  logic     [          1:0] release_valid,
+    input  wr_cqid_t                 release_cqid [2],
+    output logic     [NumWrCqid-1:0] cqid_free,
 
     // buffer reads for snoops and pulls
     input  logic  [NumWrTrk-1:0] fwd_ready,
@@ -44,6 +56,7 @@ module iny_wb_issue
   localparam int unsigned BufW = 1 + LineBytes + LineBits;
   localparam int unsigned OutDepth = 4;  // one read in flight plus two cycles to the first pop, and one spare
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned ReqFieldW = $bits(d2h_req_op_e) + LineAddrW;
 
   function automatic wr_trk_t onehot_index(logic [NumWrTrk-1:0] onehot);
     wr_trk_t index;
@@ -54,6 +67,39 @@ module iny_wb_issue
     return index;
   endfunction
 
+  // CQID FREE VECTOR
+  // The offered request carries the lowest free CQID that is not already on offer. Its bit clears
+  // only when the scheduler takes the request, so a cancelled offer gives nothing back.
+  logic     [NumWrCqid-1:0] cqid_pickable;
+  logic                     cqid_any;
+  wr_cqid_t                 cqid_pick;
+  logic                     offer_valid;
+  wr_cqid_t                 offer_cqid;
+  logic                     take;
+
+  always_comb begin
+    cqid_pickable = cqid_free;
+    if (offer_valid) cqid_pickable[offer_cqid] = 1'b0;
+    cqid_any  = (cqid_pickable != '0);
+    cqid_pick = '0;
+    for (int c = NumWrCqid - 1; c >= 0; c--) begin
+      if (cqid_pickable[c]) cqid_pick = wr_cqid_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cqid_free <= '1;
+    end else if (!link_active) begin
+      cqid_free <= '1;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (release_valid[lane]) cqid_free[release_cqid[lane]] <= 1'b1;
+      end
+      if (take) cqid_free[offer_cqid] <= 1'b0;
+    end
+  end
+
   // REQUEST OFFER
   // A request is issued only when the D2H scheduler takes it, and the scheduler takes only with a
   // credit, so an offered evict can still be cancelled by a snoop. Valid drops in any cycle a snoop
@@ -62,7 +108,6 @@ module iny_wb_issue
   logic    [NumWrTrk-1:0] offered;
   logic    [NumWrTrk-1:0] load_ready;
   logic    [NumWrTrk-1:0] issue_gnt;
-  logic                   offer_valid;
   wr_trk_t                offer_idx;
   logic                   offer_live;
   logic                   offer_named;
@@ -73,9 +118,13 @@ module iny_wb_issue
   assign load_ready = issue_ready & ~offered;
   assign offer_live = offer_valid && !cancelled[offer_idx];
   assign req_valid  = offer_live && !offer_named;
-  assign offer_load = link_active && (!offer_live || req_ready) && (load_ready != '0);
+  assign offer_load = link_active && (!offer_live || req_ready) && (load_ready != '0) && cqid_any;
   assign issue_idx  = onehot_index(issue_gnt);
-  assign issue_take = req_ready ? offered : '0;
+  assign take       = req_ready;
+  assign issue_take = take ? offered : '0;
+  assign bind_valid = take;
+  assign bind_cqid  = offer_cqid;
+  assign bind_idx   = offer_idx;
 
   always_comb begin
     offer_named = 1'b0;
@@ -106,13 +155,36 @@ module iny_wb_issue
     end
   end
 
+  // Opcode and line are read from the register file in the load cycle and held by it while the
+  // request is on offer. A tracker being allocated is not ready, so the read never meets its write.
+  logic [ReqFieldW-1:0] req_fields;
+
+  iny_rf_1r1w #(
+      .Depth(NumWrTrk),
+      .Width(ReqFieldW)
+  ) u_req_fields (
+      .clk    (clk),
+      .rd_en  (offer_load),
+      .rd_addr(issue_idx),
+      .rd_data(req_fields),
+      .wr_en  (alloc_valid),
+      .wr_addr(alloc_idx),
+      .wr_data({alloc_opcode, alloc_line}),
+      .wr_mask({ReqFieldW{1'b1}})
+  );
+
   always_ff @(posedge clk) begin
     if (offer_load) begin
       offer_idx  <= issue_idx;
-      req.opcode <= opcode[issue_idx];
-      req.cqid   <= wr_cqid(issue_idx);
-      req.line   <= line[issue_idx];
+      offer_cqid <= cqid_pick;
     end
+  end
+
+  always_comb begin
+    req        = '0;
+    req.opcode = d2h_req_op_e'(req_fields[LineAddrW+:$bits(d2h_req_op_e)]);
+    req.cqid   = wr_cqid(offer_cqid);
+    req.line   = req_fields[LineAddrW-1:0];
   end
 
   // READ SELECT

@@ -89,7 +89,7 @@ module iny_rf_1r1w #(
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
     for (int chunk = 0; chunk < (Width + 31) / 32; chunk++) begin
-      word = (word << 32) | Width'($urandom);
+      word = Width'({word, 32'($urandom)});
     end
     return word;
   endfunction

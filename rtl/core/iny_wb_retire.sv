@@ -1,0 +1,322 @@
+// Write-tracker retirement and timeout answers, completions, CQID return and error events.
+module iny_wb_retire
+  import iny_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+
+    // fields written at allocation and at binding
+    input logic       alloc_valid,
+    input wr_trk_t    alloc_idx,
+    input line_addr_t alloc_line,
+    input port_t      alloc_port,
+    input burst_t     alloc_burst,
+    input logic       bind_valid,
+    input wr_trk_t    bind_idx,
+    input wr_cqid_t   bind_cqid,
+
+    // tracker state
+    input  logic [NumWrTrk-1:0] done,
+    input  logic [NumWrTrk-1:0] dirty_lost,
+    input  logic [NumWrTrk-1:0] timeout_ready,  // timed out and still waiting for the host
+    input  logic [NumWrTrk-1:0] bound,
+    input  logic [NumWrTrk-1:0] orphaned,
+    input  logic [NumWrTrk-1:0] complete,
+    input  logic [NumWrTrk-1:0] error,
+    input  logic [NumWrTrk-1:0] weak_write,
+    output logic [NumWrTrk-1:0] retire,
+    output logic [NumWrTrk-1:0] orphan_take,
+    output logic [         1:0] weak_retire,
+
+    // CQID return
+    output logic     [1:0] release_valid,
+    output wr_cqid_t       release_cqid [2],
+
+    // host answers to log
+    input  logic       [1:0] answer_log,
+    input  err_class_e       answer_class   [2],
+    input  wr_trk_t          answer_idx     [2],
+    input  wr_cqid_t         answer_cqid    [2],
+    output logic       [1:0] answer_log_drop,
+
+    // completions and error events
+    output logic        [1:0] cmpl_valid,
+    output completion_t       cmpl      [2],
+    output logic              err_valid,
+    output err_event_t        err
+);
+
+  localparam int unsigned NumLanes = 2;
+  localparam int unsigned LaneTrk = NumWrTrk / NumLanes;
+  localparam int unsigned LaneTrkW = $clog2(LaneTrk);
+  localparam int unsigned ErrDepth = 16;
+  localparam int unsigned ErrPtrW = $clog2(ErrDepth);
+  localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
+  localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
+  localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
+  localparam int unsigned FieldW = LineAddrW + PortW + BurstW;
+
+  typedef logic [LaneTrk-1:0] lane_vec_t;
+  typedef logic [LaneTrkW-1:0] lane_slot_t;
+
+  if (NumWrTrk % NumLanes != 0) begin : g_bad_size
+    $error("iny_wb_retire needs an even number of write trackers");
+  end
+
+  // Lane l serves the trackers whose index is l modulo two.
+  function automatic lane_vec_t lane_bits(logic [NumWrTrk-1:0] vec, int lane);
+    lane_vec_t bits;
+    for (int i = 0; i < LaneTrk; i++) begin
+      bits[i] = vec[NumLanes*i+lane];
+    end
+    return bits;
+  endfunction
+
+  function automatic lane_slot_t onehot_slot(lane_vec_t onehot);
+    lane_slot_t slot;
+    slot = '0;
+    for (int i = 0; i < LaneTrk; i++) begin
+      if (onehot[i]) slot = slot | lane_slot_t'(i);
+    end
+    return slot;
+  endfunction
+
+  // RETIRE LANES
+  // A lane either retires a tracker or answers the AXI write of a timed-out one, and a tracker
+  // ready to retire goes first. Timeouts and the dirty-lost retirements of an abort wait for room
+  // in the error queue.
+  logic       [NumWrTrk-1:0] retire_req;
+  logic       [NumWrTrk-1:0] timeout_req;
+  logic       [NumWrTrk-1:0] lane_req;
+  logic                      err_room_retire;
+  logic                      err_room_answer;
+  lane_vec_t                 lane_gnt        [NumLanes];
+  lane_slot_t                lane_slot       [NumLanes];
+  logic       [NumLanes-1:0] lane_valid;
+  logic       [NumLanes-1:0] lane_retire;
+  logic       [NumLanes-1:0] lane_timeout;
+  logic       [NumLanes-1:0] pick_complete;
+  logic       [NumLanes-1:0] pick_orphaned;
+  logic       [NumLanes-1:0] pick_error;
+  logic       [NumLanes-1:0] pick_weak;
+  logic       [NumLanes-1:0] pick_bound;
+  logic       [NumLanes-1:0] pick_dirty_lost;
+
+  assign retire_req = done & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
+  assign timeout_req = (abort || !err_room_retire) ? '0 : (timeout_ready & ~retire_req);
+  assign lane_req = retire_req | timeout_req;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    iny_rr_arb #(
+        .Width(LaneTrk)
+    ) u_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(lane_bits(lane_req, lane)),
+        .advance(1'b1),
+        .grant  (lane_gnt[lane])
+    );
+
+    assign lane_slot[lane] = onehot_slot(lane_gnt[lane]);
+    assign lane_valid[lane] = (lane_gnt[lane] != '0);
+    assign lane_retire[lane] = ((lane_gnt[lane] & lane_bits(retire_req, lane)) != '0);
+    assign lane_timeout[lane] = lane_valid[lane] && !lane_retire[lane];
+    assign pick_complete[lane] = ((lane_gnt[lane] & lane_bits(complete, lane)) != '0);
+    assign pick_orphaned[lane] = ((lane_gnt[lane] & lane_bits(orphaned, lane)) != '0);
+    assign pick_error[lane] = ((lane_gnt[lane] & lane_bits(error, lane)) != '0);
+    assign pick_weak[lane] = ((lane_gnt[lane] & lane_bits(weak_write, lane)) != '0);
+    assign pick_bound[lane] = ((lane_gnt[lane] & lane_bits(bound, lane)) != '0);
+    assign pick_dirty_lost[lane] = ((lane_gnt[lane] & lane_bits(dirty_lost, lane)) != '0);
+    assign weak_retire[lane] = lane_retire[lane] && pick_weak[lane];
+
+    for (genvar i = 0; i < LaneTrk; i++) begin : g_slot
+      assign retire[NumLanes*i+lane]      = lane_gnt[lane][i] && retire_req[NumLanes*i+lane];
+      assign orphan_take[NumLanes*i+lane] = lane_gnt[lane][i] && !retire_req[NumLanes*i+lane];
+    end
+  end
+
+  // LANE FIELDS
+  // Read at the lane's pick and used one cycle later, when the completion and the error event go
+  // out. Each lane keeps its own copy of the allocation fields and of the bound CQID.
+  logic     [FieldW-1:0] lane_fields[NumLanes];
+  wr_cqid_t              lane_cqid  [NumLanes];
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fields
+    iny_rf_1r1w #(
+        .Depth(LaneTrk),
+        .Width(FieldW)
+    ) u_fields (
+        .clk    (clk),
+        .rd_en  (lane_valid[lane]),
+        .rd_addr(lane_slot[lane]),
+        .rd_data(lane_fields[lane]),
+        .wr_en  (alloc_valid && (alloc_idx[0] == 1'(lane))),
+        .wr_addr(lane_slot_t'(alloc_idx >> 1)),
+        .wr_data({alloc_line, alloc_port, alloc_burst}),
+        .wr_mask({FieldW{1'b1}})
+    );
+
+    // A timeout can read the slot being bound in the same cycle, and then uses no CQID.
+    iny_rf_1r1w #(
+        .Depth(LaneTrk),
+        .Width(WrCqidW)
+    ) u_cqid (
+        .clk    (clk),
+        .rd_en  (lane_valid[lane]),
+        .rd_addr(lane_slot[lane]),
+        .rd_data(lane_cqid[lane]),
+        .wr_en  (bind_valid && (bind_idx[0] == 1'(lane))),
+        .wr_addr(lane_slot_t'(bind_idx >> 1)),
+        .wr_data(bind_cqid),
+        .wr_mask({WrCqidW{1'b1}})
+    );
+  end
+
+  // COMPLETIONS AND CQID RETURN
+  // An orphan retires without a completion because its timeout already answered the write.
+  logic [NumLanes-1:0] cmpl_valid_q;
+  logic [NumLanes-1:0] release_q;
+  logic [NumLanes-1:0] cmpl_error_q;
+  logic [NumLanes-1:0] cmpl_weak_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmpl_valid_q <= '0;
+      release_q    <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        cmpl_valid_q[lane] <= lane_valid[lane] && pick_complete[lane] && (lane_timeout[lane] || !pick_orphaned[lane]);
+        release_q[lane]    <= lane_retire[lane] && pick_bound[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      cmpl_error_q[lane] <= pick_error[lane] || abort || lane_timeout[lane];
+      cmpl_weak_q[lane]  <= pick_weak[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_cmpl
+    assign cmpl_valid[lane]      = cmpl_valid_q[lane];
+    assign cmpl[lane].port       = lane_fields[lane][BurstW+:PortW];
+    assign cmpl[lane].burst      = lane_fields[lane][BurstW-1:0];
+    assign cmpl[lane].error      = cmpl_error_q[lane];
+    assign cmpl[lane].weak_write = cmpl_weak_q[lane];
+    assign release_valid[lane]   = release_q[lane];
+    assign release_cqid[lane]    = lane_cqid[lane];
+  end
+
+  // ANSWER LINES
+  // The line of an answer that logs is read here and joins its event one cycle later.
+  line_addr_t answer_line[NumLanes];
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_answer_line
+    iny_rf_1r1w #(
+        .Depth(NumWrTrk),
+        .Width(LineAddrW)
+    ) u_line (
+        .clk    (clk),
+        .rd_en  (answer_log[lane]),
+        .rd_addr(answer_idx[lane]),
+        .rd_data(answer_line[lane]),
+        .wr_en  (alloc_valid),
+        .wr_addr(alloc_idx),
+        .wr_data(alloc_line),
+        .wr_mask({LineAddrW{1'b1}})
+    );
+  end
+
+  // EVENT STAGE
+  // Events wait one cycle here for their line. Room is checked against the queue and this stage
+  // together, so a staged event always finds a slot.
+  logic       [  ErrPushes-1:0] stage_push;
+  err_class_e                   stage_class                                                  [ErrPushes];
+  cqid_t                        stage_tag                                                    [ErrPushes];
+  logic       [  ErrPushes-1:0] stage_tag_cqid;  // tag is the CQID read with the lane fields
+  logic       [StageCountW-1:0] stage_count;
+  logic       [  ErrCountW-1:0] err_count;
+  logic       [  ErrPushes-1:0] stage_next;
+
+  assign stage_count = StageCountW'($countones(stage_push));
+  assign err_room_retire = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - ErrPushes));
+  assign err_room_answer = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - 2));
+  assign answer_log_drop = answer_log & ~{NumLanes{err_room_answer}};
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      stage_next[lane] = answer_log[lane] && err_room_answer;
+      stage_next[NumLanes+lane] = lane_timeout[lane] || (lane_retire[lane] && abort && pick_dirty_lost[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_push <= '0;
+    end else begin
+      stage_push <= stage_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      stage_class[lane]             <= answer_class[lane];
+      stage_tag[lane]               <= wr_cqid(answer_cqid[lane]);
+      stage_tag_cqid[lane]          <= 1'b0;
+      stage_class[NumLanes+lane]    <= lane_timeout[lane] ? ERR_TIMEOUT : ERR_DIRTY_LOST;
+      stage_tag[NumLanes+lane]      <= lane_timeout[lane] ? cqid_t'(ErrTagNoCqid) : '0;
+      stage_tag_cqid[NumLanes+lane] <= lane_timeout[lane] && pick_bound[lane];
+    end
+  end
+
+  // ERROR QUEUE
+  // Up to four events a cycle go into a small queue that drains one a cycle. Answers are dropped
+  // from the log only when the host keeps sending illegal answers faster than that.
+  err_event_t               err_slots  [ ErrDepth];
+  err_event_t               stage_event[ErrPushes];
+  logic       [ErrPtrW-1:0] err_rd_ptr;
+  logic       [ErrPtrW-1:0] err_wr_ptr;
+  logic                     err_pop;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      stage_event[lane] = '{stage_class[lane], stage_tag[lane], answer_line[lane]};
+      stage_event[NumLanes+lane] = '{
+          stage_class[NumLanes+lane],
+          stage_tag_cqid[NumLanes+lane] ? wr_cqid(lane_cqid[lane]) : stage_tag[NumLanes+lane],
+          lane_fields[lane][PortW+BurstW+:LineAddrW]
+      };
+    end
+  end
+
+  assign err_pop = (err_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_rd_ptr <= '0;
+      err_wr_ptr <= '0;
+      err_count  <= '0;
+    end else begin
+      err_rd_ptr <= err_rd_ptr + ErrPtrW'(err_pop);
+      err_wr_ptr <= err_wr_ptr + ErrPtrW'(stage_count);
+      err_count  <= err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [ErrPtrW-1:0] slot;
+    slot = err_wr_ptr;
+    for (int k = 0; k < ErrPushes; k++) begin
+      if (stage_push[k]) begin
+        err_slots[slot] <= stage_event[k];
+        slot = slot + 1'b1;
+      end
+    end
+  end
+
+  assign err_valid = err_pop;
+  assign err = err_slots[err_rd_ptr];
+
+endmodule
