@@ -31,7 +31,17 @@ module iny_h2d_in_chk
     input logic                   data_apply_valid,
     input logic                   data_forward,
     input logic                   data_drop,
-    input logic [DataCreditW-1:0] data_credit_pending
+    input logic [DataCreditW-1:0] data_credit_pending,
+
+    // write CQID table
+    input logic     [NumWrCqid-1:0] wr_bound,
+    input wr_trk_t                  wr_entry     [NumWrCqid],
+    input logic                     bind_valid,
+    input wr_cqid_t                 bind_cqid,
+    input logic     [          1:0] release_valid,
+    input wr_cqid_t                 release_cqid [        2],
+    input logic     [ NumWrTrk-1:0] wt_busy,
+    input logic     [ NumWrTrk-1:0] wt_expect_rsp
 );
 
   // HOST CREDIT MODEL
@@ -138,6 +148,43 @@ module iny_h2d_in_chk
   a_data_out_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) (data_forward || data_drop) |-> data_apply_valid);
 
+  // WRITE CQID TABLE
+  // A bound CQID names a busy tracker whose request is out, until the cycle of its release, and no two
+  // bound CQIDs name one tracker.
+  logic [NumWrCqid-1:0] releasing;
+  logic [NumWrCqid-1:0] stale;
+  logic [ NumWrTrk-1:0] named;
+  logic                 named_twice;
+
+  always_comb begin
+    releasing = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (release_valid[lane]) releasing[release_cqid[lane]] = 1'b1;
+    end
+    named       = '0;
+    named_twice = 1'b0;
+    stale       = '0;
+    for (int c = 0; c < NumWrCqid; c++) begin
+      if (wr_bound[c] && !releasing[c]) begin
+        if (named[wr_entry[c]]) named_twice = 1'b1;
+        named[wr_entry[c]] = 1'b1;
+        stale[c] = !wt_busy[wr_entry[c]] || !wt_expect_rsp[wr_entry[c]];
+      end
+    end
+  end
+
+  a_wr_bind_unbound :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) bind_valid |-> !wr_bound[bind_cqid]);
+
+  a_wr_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (releasing & ~wr_bound) == '0);
+
+  a_wr_table_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) stale == '0);
+
+  a_wr_table_one_each :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) !named_twice);
+
 endmodule
 
 bind iny_h2d_in iny_h2d_in_chk #(
@@ -167,5 +214,13 @@ bind iny_h2d_in iny_h2d_in_chk #(
     .data_apply_valid      (data_apply_valid),
     .data_forward          (data_forward),
     .data_drop             (data_drop),
-    .data_credit_pending   (data_credit_pending)
+    .data_credit_pending   (data_credit_pending),
+    .wr_bound              (wr_bound),
+    .wr_entry              (wr_entry),
+    .bind_valid            (h2d_wt.bind_valid),
+    .bind_cqid             (h2d_wt.bind_cqid),
+    .release_valid         (h2d_wt.release_valid),
+    .release_cqid          (h2d_wt.release_cqid),
+    .wt_busy               (h2d_wt.busy),
+    .wt_expect_rsp         (h2d_wt.expect_rsp)
 );

@@ -1,4 +1,4 @@
-// Read-tracker lifetime monitor, observation only, printed at the end of simulation.
+// Read-tracker lifetime and write-tracker occupancy monitor, observation only, printed at the end of simulation.
 module iny_perf_mon
   import iny_pkg::*;
   import iny_tag_pkg::*;
@@ -25,6 +25,10 @@ module iny_perf_mon
     input install_t                 install      [NumBanks],
     input logic      [NumBanks-1:0] retire_valid,
     input rd_trk_t                  retire_idx   [NumBanks],
+
+    // write trackers
+    input logic [NumWrTrk-1:0] wt_busy,
+    input logic [NumWrTrk-1:0] wt_req_issued,
 
     // link
     input logic                    d2h_req0_valid,
@@ -112,6 +116,13 @@ module iny_perf_mon
   longint                 measured;
   longint                 waited_count;
   longint                 incomplete;
+  longint                 occupancy_cycles;
+  longint                 busy_sum;
+  longint                 bound_sum;
+  int                     busy_max;
+  int                     bound_max;
+  int                     busy_now;
+  int                     bound_now;
 
   initial begin
     cycle = 0;
@@ -120,6 +131,11 @@ module iny_perf_mon
     waited_sum = 0;
     incomplete = 0;
     for (int part = 0; part < NumParts; part++) part_sum[part] = 0;
+    occupancy_cycles = 0;
+    busy_sum = 0;
+    bound_sum = 0;
+    busy_max = 0;
+    bound_max = 0;
   end
 
   // The monitor state is private to this process and updated in program order, so the events of
@@ -261,6 +277,24 @@ module iny_perf_mon
   end
   /* verilator lint_on BLKSEQ */
 
+  // WRITE-TRACKER OCCUPANCY
+  // Sampled every cycle out of reset. A tracker holds a write CQID from issue to retirement.
+
+  assign busy_now  = $countones(wt_busy);
+  assign bound_now = $countones(wt_busy & wt_req_issued);
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst_n) begin
+      occupancy_cycles += 1;
+      busy_sum += longint'(busy_now);
+      bound_sum += longint'(bound_now);
+      if (busy_now > busy_max) busy_max = busy_now;
+      if (bound_now > bound_max) bound_max = bound_now;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   function automatic real mean(longint sum, longint count);
     return (count == 0) ? 0.0 : real'(sum) / real'(count);
   endfunction
@@ -279,6 +313,9 @@ module iny_perf_mon
         total, measured), measured);
     $display("%0d not seen whole, %0d waited for a write tracker (%0.1f cycles to allocation)",
              incomplete, waited_count, mean(waited_sum, waited_count));
+    $display("perf write-tracker occupancy: trackers mean %0.1f max %0d of %0d, CQIDs mean %0.1f max %0d of %0d",
+             mean(busy_sum, occupancy_cycles), busy_max, NumWrTrk, mean(bound_sum, occupancy_cycles), bound_max,
+             NumWrCqid);
   end
 
 endmodule
@@ -316,6 +353,8 @@ bind iny_dcoh iny_perf_mon u_perf_mon (
     .install(rt.install),
     .retire_valid(rt.retire_valid),
     .retire_idx(rt.retire_idx),
+    .wt_busy(wt.busy),
+    .wt_req_issued(wt.req_issued),
     .d2h_req0_valid(d2h_req0_valid),
     .d2h_req0_cqid(d2h_req0_cqid),
     .d2h_req1_valid(d2h_req1_valid),

@@ -35,15 +35,43 @@ module iny_wb_chk
     input logic      [         1:0] err_drop,
 
     // timeouts and orphans
-    input logic    [NumWrTrk-1:0] orphaned,
-    input logic    [NumWrTrk-1:0] complete,
-    input logic    [NumWrTrk-1:0] weak_write,
-    input port_t                  cmpl_port    [NumWrTrk],
-    input logic    [         1:0] lane_timeout,
-    input logic    [         1:0] retire_valid,
-    input wr_trk_t                retire_idx   [       2],
-    input logic    [NumPorts-1:0] weak_orphaned
+    input logic  [NumWrTrk-1:0] orphaned,
+    input logic  [NumWrTrk-1:0] orphan_take,
+    input logic  [NumWrTrk-1:0] complete,
+    input logic  [NumWrTrk-1:0] weak_write,
+    input port_t                cmpl_port    [NumWrTrk],
+    input logic  [NumPorts-1:0] weak_orphaned,
+
+    // write CQIDs
+    input logic     [NumWrCqid-1:0] cqid_free,
+    input logic                     bind_valid,
+    input wr_cqid_t                 bind_cqid,
+    input wr_trk_t                  bind_idx,
+    input logic     [          1:0] release_valid,
+    input wr_cqid_t                 release_cqid [2]
 );
+
+  // LANE PICKS
+  // Lane l retires or answers the trackers whose index is l modulo two, at most one a cycle.
+  logic    [NumWrTrk-1:0] lane_pick_vec;
+  logic    [         1:0] lane_timeout;
+  logic    [         1:0] retire_valid;
+  wr_trk_t                retire_idx    [2];
+
+  assign lane_pick_vec = retiring | orphan_take;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_timeout[lane] = 1'b0;
+      retire_valid[lane] = 1'b0;
+      retire_idx[lane]   = '0;
+      for (int i = lane; i < NumWrTrk; i += 2) begin
+        if (lane_pick_vec[i]) retire_idx[lane] = wr_trk_t'(i);
+        if (orphan_take[i]) lane_timeout[lane] = 1'b1;
+        if (retiring[i]) retire_valid[lane] = 1'b1;
+      end
+    end
+  end
 
   // SHADOW STATE
   logic [NumWrTrk-1:0] named;
@@ -155,12 +183,21 @@ module iny_wb_chk
   a_rsp_lane1_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[1] |-> busy[rsp_idx[1]]);
 
+  logic [NumWrTrk/2-1:0] even_picks;
+  logic [NumWrTrk/2-1:0] odd_picks;
+
+  always_comb begin
+    for (int i = 0; i < NumWrTrk / 2; i++) begin
+      even_picks[i] = lane_pick_vec[2*i];
+      odd_picks[i]  = lane_pick_vec[2*i+1];
+    end
+  end
+
   a_retire_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      retiring[NumWrTrk/2-1:0]
-  ) && $onehot0(
-      retiring[NumWrTrk-1:NumWrTrk/2]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(even_picks) && $onehot0(odd_picks));
+
+  a_timeout_or_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) (retiring & orphan_take) == '0);
 
   a_cmpl_follows_retire :
   assert property (@(posedge clk) disable iff (!rst_n) (cmpl_valid != '0) |-> (($past(
@@ -174,25 +211,24 @@ module iny_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~busy) == '0);
 
   a_orphan_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_timeout[0] |-> !orphaned[retire_idx[0]]) and
-                   (lane_timeout[1] |-> !orphaned[retire_idx[1]]));
+  assert property (@(posedge clk) disable iff (!rst_n) (orphan_take & orphaned) == '0);
 
   // Orphaned flags rise only in the cycle after a timeout takes a lane.
   logic [NumWrTrk-1:0] orphaned_q;
-  logic                timeout_q;
+  logic [NumWrTrk-1:0] orphan_take_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      orphaned_q <= '0;
-      timeout_q  <= 1'b0;
+      orphaned_q    <= '0;
+      orphan_take_q <= '0;
     end else begin
-      orphaned_q <= orphaned;
-      timeout_q  <= (lane_timeout != '0);
+      orphaned_q    <= orphaned;
+      orphan_take_q <= orphan_take;
     end
   end
 
   a_orphan_on_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n) ((orphaned & ~orphaned_q) != '0) |-> timeout_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~orphaned_q & ~orphan_take_q) == '0);
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     a_timeout_answers_error :
@@ -235,6 +271,88 @@ module iny_wb_chk
 
   a_err_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) err_drop == '0);
+
+  // WRITE CQIDS
+  // Shadow of the CQID each tracker holds, built from the bind events alone.
+  wr_cqid_t                 shadow_cqid     [NumWrTrk];
+  logic     [ NumWrTrk-1:0] shadow_bound;
+  logic     [ NumWrTrk-1:0] retired_bound_q;
+  logic     [NumWrCqid-1:0] held;
+  logic                     held_twice;
+  logic     [NumWrCqid-1:0] release_expect;
+  logic     [NumWrCqid-1:0] release_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_active) begin
+      shadow_bound    <= '0;
+      retired_bound_q <= '0;
+    end else begin
+      retired_bound_q <= retiring & shadow_bound;
+      shadow_bound    <= shadow_bound & ~retiring;
+      if (bind_valid) shadow_bound[bind_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bind_valid) shadow_cqid[bind_idx] <= bind_cqid;
+  end
+
+  always_comb begin
+    held           = '0;
+    held_twice     = 1'b0;
+    release_expect = '0;
+    release_seen   = '0;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (shadow_bound[i]) begin
+        if (held[shadow_cqid[i]]) held_twice = 1'b1;
+        held[shadow_cqid[i]] = 1'b1;
+      end
+      if (retired_bound_q[i]) release_expect[shadow_cqid[i]] = 1'b1;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (release_valid[lane]) release_seen[release_cqid[lane]] = 1'b1;
+    end
+  end
+
+  a_cqid_bound_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid == (issue_take != '0));
+
+  a_cqid_bound_to_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> issue_take[bind_idx]);
+
+  a_cqid_req_carries_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> req_valid && (req.cqid == wr_cqid(bind_cqid)));
+
+  a_cqid_bind_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) bind_valid |-> cqid_free[bind_cqid] && !held[
+      bind_cqid]);
+
+  a_cqid_one_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_twice);
+
+  a_cqid_at_most_all :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(shadow_bound) <= NumWrCqid);
+
+  a_cqid_bound_is_issued :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) shadow_bound == (busy & req_issued));
+
+  // Every CQID held at retirement comes back exactly once, in the next cycle.
+  a_cqid_released_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) release_seen == release_expect);
+
+  a_cqid_released_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_valid == 2'b11) |-> release_cqid[0] != release_cqid[1]);
+
+  a_cqid_free_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (cqid_free & held) == '0);
+
+  a_cqid_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (cqid_free | held | release_expect) == '1);
+
+  // An unbound tracker leaves only through a snoop cancel or an abort, timed out or not, so a dirty
+  // victim is sent exactly once.
+  a_unbound_retires_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (retiring & ~req_issued & ~cancelled) == '0);
 
   // HANDSHAKES
   // An offered request may drop its valid only in a cycle a snoop names its tracker.
@@ -285,15 +403,19 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .wr_data_valid  (d2h.wr_data_valid),
     .wr_data        (d2h.wr_data),
     .wr_data_ready  (d2h.wr_data_ready),
-    .cmpl_valid     (cmpl_valid_q),
-    .cmpl_error     ({cmpl_q[1].error, cmpl_q[0].error}),
-    .err_drop       ({rsp_apply[1] && answer1.log && !err_room_rsp, rsp_apply[0] && answer0.log && !err_room_rsp}),
+    .cmpl_valid     (cmpl_valid),
+    .cmpl_error     ({cmpl_out[1].error, cmpl_out[0].error}),
+    .err_drop       (answer_log_drop),
     .orphaned       (orphaned),
+    .orphan_take    (orphan_take),
     .complete       (complete),
     .weak_write     (weak_write),
     .cmpl_port      (cmpl_port),
-    .lane_timeout   (lane_timeout),
-    .retire_valid   (retire_valid),
-    .retire_idx     (retire_idx),
-    .weak_orphaned  (weak_orphaned)
+    .weak_orphaned  (weak_orphaned),
+    .cqid_free      (cqid_free),
+    .bind_valid     (h2d_wt.bind_valid),
+    .bind_cqid      (h2d_wt.bind_cqid),
+    .bind_idx       (h2d_wt.bind_idx),
+    .release_valid  (release_valid),
+    .release_cqid   (release_cqid)
 );
