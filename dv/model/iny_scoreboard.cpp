@@ -474,7 +474,12 @@ void ScoreboardCore::b(const AxiB &beat) {
          "B port " + std::to_string(beat.port) + " id " + std::to_string(beat.id) + " resp " +
              std::to_string(beat.resp));
     if (op->serial) values_.complete_write(op->serial, beat.cycle, !okay);
-    drop_op(op);
+    // A write tracker that timed out before its request went out still sends the request once it
+    // has a CQID (interface, Timeouts), so its operation stays open for that request.
+    const bool request_later = !okay && !op->matched && burst.epoch == epoch_ &&
+                               (op->kind == OpKind::Strong || op->kind == OpKind::Weak) &&
+                               timeouts_in(burst.accept, beat.cycle);
+    if (!request_later) drop_op(op);
     op->burst = nullptr;
   }
   auto &weak = weak_ops_[burst.port];
@@ -589,6 +594,11 @@ void ScoreboardCore::recovery(uint64_t cycle, bool forget_axi) {
     rec.write_tokens = 0;
     rec.last_activity = cycle;
     if (forget_axi) rec.ops.clear();
+    rec.ops.erase(std::remove_if(rec.ops.begin(), rec.ops.end(),
+                                 [](const std::shared_ptr<LineOp> &op) {
+                                   return !op->burst && (op->kind == OpKind::Strong || op->kind == OpKind::Weak);
+                                 }),
+                  rec.ops.end());
   }
 
   if (forget_axi) {

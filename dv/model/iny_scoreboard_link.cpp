@@ -222,6 +222,7 @@ void ScoreboardCore::d2h_req(const D2hReq &message) {
       }
       found.front()->matched = true;
       found.front()->cqid = cqid;
+      if (!found.front()->burst) drop_op(found.front());
       if (found.size() > 1) {
         for (auto &op : found) op->ambiguous = true;
       }

@@ -9,6 +9,7 @@
 #include "iny_directed.h"
 #include "iny_err_directed.h"
 #include "iny_mutant_directed.h"
+#include "iny_wb_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -613,6 +614,10 @@ const std::vector<Scenario> &scenarios() {
        setup_directed_only, directed(body_link_down_slverr)},
       {"rmw_snoop_latency", "snoop latency beside partial ownership writes to M lines", 0, 0.0, nullptr,
        setup_directed_only, directed(body_rmw_snoop_latency)},
+      {"wr_cqids_held", "every write CQID held by an orphan, spare write trackers time out unbound", 0, 0.0,
+       nullptr, setup_err_only, directed(body_wr_cqids_held)},
+      {"wr_timeout_bulk", "every write tracker times out on one tick", 0, 0.0, nullptr, setup_err_only,
+       directed(body_wr_timeout_bulk)},
       {"timeout_rd_any", "RdAny whose GO never comes", 0, 0.0, nullptr,
        setup_err_only, directed(body_timeout_rd_any)},
       {"timeout_rd_shared", "RdShared whose GO never comes", 0, 0.0, nullptr,
