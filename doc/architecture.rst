@@ -284,14 +284,14 @@ because it names no tracker. Messages for a bound CQID go to the tracker, which 
 ones with its own line. The binding also writes the request's line into a register file of ``iny_h2d_in``, read as
 H2D Data is accepted, so Data sent to a bound write CQID is logged with the tracker's line.
 
-An unbound tracker behaves like an unissued one did before CQIDs were decoupled. It matches lookups, a snoop
-cancels it and takes its data, and operations to its line park on it. Every tracker ages from allocation. An
+A tracker without a CQID is simply one whose request has not been issued. It matches lookups, a snoop cancels it
+and takes its data, and operations to its line park on it. Every tracker ages from allocation. An
 unbound tracker that times out is orphaned, answers its AXI write with SLVERR, wakes what is parked on it, keeps its
 data, and still issues its request once a CQID is free. This covers the case of a host that answers reads but no
 writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
 after one timeout instead of parking for ever.
 
-The unit is split so that each part routes on its own:
+The unit is split in three modules:
 
 .. list-table::
    :header-rows: 1
@@ -309,12 +309,12 @@ The line stays in flops because the CAM compares it every cycle, and so do the o
 answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader, written
 at allocation or binding and read one cycle ahead of use: the opcode and line of the offered request, the completion
 port and burst, the bound CQID and the line logged by each retire lane, and the line logged by each answer lane.
-Lane 0 retires the even trackers and lane 1 the odd ones, so each lane reads a register file half as deep.
+Lane 0 serves the even trackers and lane 1 the odd ones, so each lane reads a register file half as deep.
 
-Each retire lane serves one half of the trackers and either retires a tracker or answers a timeout. TIMEOUT events
+Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events
 enter the unit's error queue, which drains one event a cycle, and a lane offers a timeout only while the queue has
-room. When many trackers time out on one tick the answers therefore leave at about one a cycle, which is the bound
-the interface specification gives.
+room. When many trackers time out on one tick the answers therefore leave at about one a cycle (80 in 69 cycles in
+``wr_timeout_bulk``), within the two cycles per tracker that the interface specification allows.
 
 Flows
 -----
