@@ -222,7 +222,8 @@ void ScoreboardCore::d2h_req(const D2hReq &message) {
       }
       found.front()->matched = true;
       found.front()->cqid = cqid;
-      if (!found.front()->burst) drop_op(found.front());
+      const auto &op = found.front();
+      if (!op->burst && (op->kind == OpKind::Strong || op->kind == OpKind::Weak)) drop_op(op);
       if (found.size() > 1) {
         for (auto &op : found) op->ambiguous = true;
       }
