@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "iny_log_model.h"
 #include "iny_ref_model.h"
 #include "iny_scoreboard.h"
 
@@ -834,6 +835,40 @@ std::vector<Case> legal_cases() {
                      t.read_miss(0, 1, Y, 2, go_state::I);
                    }});
 
+  cases.push_back({"more dirty victims than write CQIDs, each CQID used again only after it retired", nullptr,
+                   [](Bench &t) {
+                     constexpr int kVictims = 80;
+                     auto line_of = [](int i) { return 0x5000ull + static_cast<uint64_t>(i) * 3; };
+                     for (int i = 0; i < 64; ++i) {
+                       dirty_line(t, line_of(i), pattern(100 + i));
+                       t.req(d2h_req::DirtyEvict, kW0 + i, line_of(i));
+                     }
+                     // answers in reverse order free the highest CQIDs first
+                     for (int i = 63; i >= 0; --i) {
+                       t.hrsp(h2d_rsp::GO_WritePull, kW0 + i, 500 + i);
+                       t.data(500 + i, line_of(i), pattern(100 + i));
+                       if (i >= 64 - (kVictims - 64)) {
+                         const int next = 64 + (63 - i);
+                         dirty_line(t, line_of(next), pattern(100 + next));
+                         t.req(d2h_req::DirtyEvict, kW0 + i, line_of(next));
+                       }
+                     }
+                     for (int next = 64; next < kVictims; ++next) {
+                       const uint32_t cqid = kW0 + 63 - (next - 64);
+                       t.hrsp(h2d_rsp::GO_WritePull, cqid, 700 + next);
+                       t.data(700 + next, line_of(next), pattern(100 + next));
+                     }
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"DirtyEvict cancelled by SnpInv before it was issued", nullptr, [](Bench &t) {
+                     dirty_line(t, X, pattern(5));
+                     t.snoop(h2d_req::SnpInv, 21, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 21);
+                     t.data(21, X, pattern(5));
+                     t.flush_all();
+                   }});
+
   return cases;
 }
 
@@ -886,6 +921,14 @@ std::vector<Case> illegal_cases() {
                      t.ar(1, 1, X << 6);
                      t.req(d2h_req::RdAny, read_cqid(X, 0), X);
                      t.req(d2h_req::RdAny, read_cqid(X, 1), X);
+                   }});
+
+  cases.push_back({"write CQID bound to a second DirtyEvict before its first retired", "CQID reused",
+                   [](Bench &t) {
+                     dirty_line(t, X, pattern(2));
+                     dirty_line(t, Y, pattern(3));
+                     t.req(d2h_req::DirtyEvict, kW0 + 5, X);
+                     t.req(d2h_req::DirtyEvict, kW0 + 5, Y);
                    }});
 
   cases.push_back({"CQID reused while outstanding", "CQID reused", [](Bench &t) {
@@ -1355,13 +1398,79 @@ int value_checks() {
   return failures;
 }
 
+// ERROR LOG
+// Register predictions of the error log model for the rules of the register map and the error classes.
+int log_checks() {
+  int failures = 0;
+  auto expect = [&failures](bool ok, const char *what) {
+    if (!ok) {
+      ++failures;
+      printf("FAIL error log: %s\n", what);
+    }
+  };
+  {
+    ErrorLogModel log;
+    log.event(err_class::EccCorrected, 10);
+    const LogRegisters r = log.registers();
+    expect(r.count[0] == 1 && r.irq_status == 1u && r.first_class == 0, "ECC_CORRECTED counts but loads no record");
+  }
+  {
+    ErrorLogModel log;
+    log.event(err_class::Timeout, 20, 300, false, 0x123456789ull);
+    log.event(err_class::GoErr, 20, 7, false, 0x42);
+    const LogRegisters r = log.registers();
+    expect(r.first_class == (1u << 31 | 3u | 7u << 16), "lower class of one cycle is recorded");
+    expect(r.addr_lo == static_cast<uint32_t>(0x42ull << 6) && r.addr_hi == 0, "address of the recorded class");
+    log.event(err_class::EccUncorrectable, 21, 5, false, 0x99);
+    expect(log.registers().first_class == r.first_class, "a later cycle keeps the record");
+    log.clear_first();
+    log.event(err_class::EccUncorrectable, 22, 5, false, 0x99);
+    const LogRegisters again = log.registers();
+    expect(again.first_class == (1u << 31 | 1u), "ECC_UNCORRECTABLE records no ID");
+    expect(again.addr_lo == static_cast<uint32_t>(0x99ull << 6), "ECC_UNCORRECTABLE records the line");
+    expect(again.count[7] == 1 && again.count[3] == 1 && again.count[1] == 2, "counts take every event");
+    expect(again.irq_status == (1u << 1 | 1u << 3 | 1u << 7), "IRQ_STATUS has a bit per class seen");
+  }
+  {
+    ErrorLogModel log;
+    log.event(err_class::FlushError, 5, 9, false, 0x77);
+    const LogRegisters r = log.registers();
+    expect(r.first_class == (1u << 31 | 9u) && r.addr_lo == 0 && r.addr_hi == 0, "FLUSH_ERROR has no ID or address");
+  }
+  {
+    ErrorLogModel log;
+    log.event(err_class::IllegalMessage, 5, 0x3ff, true, 0);
+    expect(log.registers().first_class == (1u << 31 | 6u | 1u << 8 | 0x3ffu << 16), "UQID flag of an illegal snoop");
+  }
+  {
+    ErrorLogModel log;
+    log.set_count(err_class::EccUncorrectable, kCountMax - 2);
+    log.events(err_class::EccUncorrectable, 5, 30);
+    expect(log.count(err_class::EccUncorrectable) == kCountMax, "ERR_COUNT saturates at 0xFFFFFFFF");
+    log.clear_count(err_class::EccUncorrectable);
+    log.events(err_class::EccUncorrectable, 3, 31);
+    expect(log.count(err_class::EccUncorrectable) == 3, "ERR_COUNT counts again after a clear");
+  }
+  {
+    ErrorLogModel log;
+    log.orphaned(3);
+    log.orphan_freed();
+    expect(log.orphans() == 2, "ORPHAN_COUNT follows orphans and late answers");
+    log.recovery();
+    expect(log.orphans() == 0, "recovery frees every orphan");
+  }
+  if (!failures) printf("pass error log\n");
+  return failures;
+}
+
 }  // namespace
 
 int main() {
   const int burst_failures = burst_checks();
   const int value_failures = value_checks();
-  int failures = (burst_failures != 0) + (value_failures != 0);
-  int run = 2;
+  const int log_failures = log_checks();
+  int failures = (burst_failures != 0) + (value_failures != 0) + (log_failures != 0);
+  int run = 3;
   if (!burst_failures) printf("pass burst split\n");
 
   for (auto &test : legal_cases()) {

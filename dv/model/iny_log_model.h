@@ -1,0 +1,77 @@
+#ifndef INY_LOG_MODEL_H
+#define INY_LOG_MODEL_H
+
+#include <cstdint>
+
+namespace iny {
+
+// ERROR CLASSES (interface, Error classes)
+namespace err_class {
+enum : int {
+  EccCorrected = 0,
+  EccUncorrectable = 1,
+  PoisonReceived = 2,
+  GoErr = 3,
+  GoErrWritePull = 4,
+  IllegalDrop = 5,
+  IllegalMessage = 6,
+  Timeout = 7,
+  DirtyLost = 8,
+  FlushError = 9,
+};
+}
+constexpr int kErrClasses = 10;
+constexpr uint32_t kCountMax = 0xFFFFFFFFu;
+constexpr uint32_t kOrphanMax = 0x1FF;
+
+// Register values of the error log, ORPHAN_COUNT and IRQ_STATUS as the register map defines them.
+struct LogRegisters {
+  uint32_t count[kErrClasses];
+  uint32_t first_class;  // ERR_FIRST_CLASS as read
+  uint32_t addr_lo;
+  uint32_t addr_hi;
+  uint32_t irq_status;
+  uint32_t orphans;
+};
+
+class ErrorLogModel {
+ public:
+  // One error event. id is a CQID or UQID, line the line address (byte address bits [51:6]) of the tracker,
+  // snoop or line concerned. Events of one cycle may come in any order.
+  void event(int cls, uint64_t cycle, uint32_t id = 0, bool id_is_uqid = false, uint64_t line = 0);
+  void events(int cls, uint64_t count, uint64_t cycle);  // many events with no ID or address
+
+  // APB writes
+  void clear_count(int cls) { count_[cls] = 0; }
+  void clear_counts();
+  void set_count(int cls, uint32_t value) { count_[cls] = value; }  // a counter that has run a long time
+  void clear_first() { valid_ = false; }
+  void clear_status(uint32_t mask) { status_ &= ~mask; }
+
+  // ORPHAN_COUNT
+  void orphaned(int n = 1);
+  void orphan_freed(int n = 1);
+  void recovery() { orphans_ = 0; }
+
+  LogRegisters registers() const;
+  uint32_t count(int cls) const { return count_[cls]; }
+  uint32_t orphans() const { return orphans_; }
+
+  // Name of the first register field that differs, nullptr when they all match.
+  static const char *differs(const LogRegisters &expected, const LogRegisters &seen, int *cls);
+
+ private:
+  uint32_t count_[kErrClasses] = {};
+  uint32_t status_ = 0;
+  uint32_t orphans_ = 0;
+  bool valid_ = false;
+  int first_ = 0;
+  uint32_t id_ = 0;
+  bool uqid_ = false;
+  uint64_t line_ = 0;
+  uint64_t first_cycle_ = 0;
+};
+
+}  // namespace iny
+
+#endif
