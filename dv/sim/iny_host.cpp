@@ -314,13 +314,22 @@ void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint6
     ++stats.reads;
   else
     ++stats.writes;
-  if (knobs.hold_answers)
+  const bool write_tracker = cqid >= iny::kCqidWriteBase && cqid < iny::kCqidClflushBase;
+  if (write_tracker) stats.most_open_writes = std::max(stats.most_open_writes, open_writes());
+  if (knobs.hold_answers || (knobs.hold_writes && write_tracker))
     held_.push_back({cqid, r.gen});
   else
     schedule(cycle + latency(!r.read), cqid, r.read ? EV_READ : EV_WRITE);
 }
 
 // DIRECTED CONTROL
+int HostModel::open_writes() const {
+  int open = 0;
+  for (uint32_t cqid = iny::kCqidWriteBase; cqid < iny::kCqidClflushBase && cqid < requests_.size(); ++cqid)
+    open += requests_[cqid].busy;
+  return open;
+}
+
 void HostModel::release_answers(uint64_t at) {
   for (const auto &held : held_) {
     const Request &r = requests_[held.first];

@@ -58,6 +58,7 @@ struct HostKnobs {
   // directed control
   bool hold_answers = false;      // new requests wait for release_answers()
   bool hold_req_credits = false;  // D2H Req credits owed to the block stay with the host
+  bool hold_writes = false;       // new write-tracker requests wait for release_answers(), reads are answered
   int go_delay = -1;              // fixed cycles from the answer to the GO, negative draws the jitter
   int data_delay = -1;            // same for the H2D Data
   bool pull_behind_snoop = false; // answer an evict while a snoop of its line is still open
@@ -106,6 +107,7 @@ struct HostStats {
   uint64_t snoop_answers[3][8] = {};        // per snoop opcode and D2H Rsp opcode
   uint64_t overtakes = 0;
   uint64_t held_by_rule = 0;                // snoops that waited for an earlier H2D Rsp
+  int most_open_writes = 0;                 // write-tracker CQIDs open at once, at most
   std::vector<uint32_t> snoop_lat_clear;    // no fill pending at accept
   std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
 };
@@ -136,6 +138,7 @@ class HostModel {
   void release_answers(uint64_t at);
   bool release_answer(uint64_t line, uint64_t at);  // the held request of one line
   int held_answers() const { return static_cast<int>(held_.size()); }
+  int open_writes() const;                          // write-tracker CQIDs with a request open
   int d2h_req_credits() const { return d2h_req_credits_; }
   int credits_owed_to_block() const { return static_cast<int>(req_return_.size()); }
   void hold_h2d_rsp(uint64_t until) { rsp_hold_until_ = until; }
