@@ -162,6 +162,22 @@ Errors and timeouts
      - Normal traffic with a timeout tick far above the host latency. No
        tracker may time out.
      - Timeouts
+   * - ``ecc_four_banks_1``
+     - One double-bit and one single-bit line in each bank, read by all four
+       ports at once in every bank each round. Every read counts once in its
+       class, and the log registers match the error log model.
+     - Data array ECC, Error classes
+   * - ``write_timeout_bulk_1``
+     - 64 strong and weak writes time out on one tick with the host holding
+       every write-class answer. SLVERR inside the widened bound, 64 TIMEOUT
+       events, ORPHAN_COUNT, then the late answers reach host memory once.
+     - Timeouts
+   * - ``illegal_rsp_busy_1``
+     - H2D Rsp opcodes and GO states outside the enums or not allowed by the
+       request, and H2D Data for a write tracker, sent to busy trackers. Each
+       is logged with the tracker's CQID and line, and both requests then
+       complete.
+     - Illegal and late messages, Error classes
 
 Maintenance, registers and recovery
 -----------------------------------
@@ -202,6 +218,57 @@ Maintenance, registers and recovery
      - M lines and an unsent DirtyEvict lost by link-down recovery, counted
        in DIRTY_LOST.
      - Reset and link recovery
+   * - ``link_down_twice_1``
+     - Reads and writes of every class wait in the ports with D2H Req
+       credits at zero through two link-downs. Every operation accepted
+       before the second activation fails and none of its lines is
+       requested again.
+     - Reset and link recovery
+
+Write trackers and CQIDs
+------------------------
+
+These tests hold write-class answers at the host (``hold_writes``) or D2H
+Req credits at zero, so that write trackers wait without a CQID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``victim_burst_1``
+     - Eight sets of M lines and 16 misses into each with every write CQID
+       bound to a held request. More than 64 dirty victims, at most 64
+       write CQIDs open, each victim sent once with its data.
+     - CQID map
+   * - ``cancel_unbound_evict_1``
+     - SnpInv of a dirty and of a clean victim whose evict cannot issue,
+       with credits at zero and with every CQID bound. RspIFwdM with the
+       data or RspIHitSE, and no evict afterwards.
+     - Snoops
+   * - ``rsp_unbound_cqid_1``
+     - An H2D Rsp for every write CQID and an H2D Data while no write
+       request holds a CQID. ILLEGAL_MESSAGE with address 0 for each, no
+       D2H Data, and the waiting writes complete.
+     - Illegal and late messages
+   * - ``cqid_rebind_dup_1``
+     - Duplicates of a retired WOWrInvF answer, while its CQID is free and
+       after it is bound to an ItoMWr. Logged with address 0, then with the
+       new line, and the ItoMWr is not disturbed.
+     - Illegal and late messages
+   * - ``link_down_unbound_1``
+     - Link-down with every CQID bound and dirty victims and strong writes
+       waiting for one. SLVERR for all, DIRTY_LOST once per dirty line, and
+       64 CQIDs free afterwards.
+     - Reset and link recovery
+   * - ``write_stall_reads_1``
+     - The host answers reads but no write-class requests. 64 strong writes
+       time out, 16 misses take the spare trackers, and reads of the M lines
+       answer within the bound, SLVERR exactly for the victims. Each dirty
+       line reaches the host once when the host answers again.
+     - Timeouts
 
 Tag pipeline unit tests
 =======================

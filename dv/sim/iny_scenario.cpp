@@ -9,6 +9,7 @@
 #include "iny_directed.h"
 #include "iny_err_directed.h"
 #include "iny_mutant_directed.h"
+#include "iny_spec_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -556,6 +557,8 @@ void configure_clean_evict(Context &, CsrSettings &csr) { csr.clean_policy = 2; 
 
 void setup_err_only(Context &, Bench &b) { setup_err_directed(b); }
 
+void setup_spec_only(Context &, Bench &b) { setup_spec_directed(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -681,6 +684,26 @@ const std::vector<Scenario> &scenarios() {
        nullptr, setup_directed_only, directed(body_long_incr_write)},
       {"victim_beside_pending", "a miss in a set whose way 0 waits for a held fill and ways 1 to 15 are valid", 0,
        0.0, nullptr, setup_directed_only, directed(body_victim_beside_pending)},
+      {"link_down_twice", "two link-downs while reads and writes wait in the ports with D2H Req credits at zero", 0,
+       0.0, nullptr, setup_spec_only, directed(body_link_down_twice)},
+      {"ecc_four_banks", "double-bit and single-bit ECC errors in all four banks, read from every port at once", 0,
+       0.0, nullptr, setup_spec_only, directed(body_ecc_four_banks)},
+      {"write_timeout_bulk", "64 write-class requests timing out together, then their late answers", 0, 0.0, nullptr,
+       setup_spec_only, directed(body_write_timeout_bulk)},
+      {"illegal_rsp_busy", "illegal H2D Rsp opcodes and GO states for busy read and write trackers", 0, 0.0,
+       nullptr, setup_spec_only, directed(body_illegal_rsp_busy)},
+      {"victim_burst", "96 dirty victims while every write CQID is bound to a held request", 0, 0.0, nullptr,
+       setup_spec_only, directed(body_victim_burst)},
+      {"cancel_unbound_evict", "SnpInv of a victim whose evict holds no CQID yet, dirty and clean", 0, 0.0,
+       configure_clean_evict, setup_spec_only, directed(body_cancel_unbound_evict)},
+      {"rsp_unbound_cqid", "H2D Rsp and Data for write CQIDs that no request holds", 0, 0.0, nullptr,
+       setup_spec_only, directed(body_rsp_unbound_cqid)},
+      {"cqid_rebind_dup", "duplicates of an earlier use of a write CQID, free and bound again", 0, 0.0, nullptr,
+       setup_spec_only, directed(body_cqid_rebind_dup)},
+      {"link_down_unbound", "link-down with every write CQID bound and more write entries waiting", 0, 0.0, nullptr,
+       setup_spec_only, directed(body_link_down_unbound)},
+      {"write_stall_reads", "write-class answers stopped while reads are answered, dirty victims and reads of them",
+       0, 0.0, nullptr, setup_spec_only, directed(body_write_stall_reads)},
   };
   return table;
 }
