@@ -468,9 +468,9 @@ bool body_link_down_twice(Bench &b, Rng &rng) {
 }
 
 // ECC IN FOUR BANKS
-// One line in each bank holds a double-bit error and one a single-bit error. After a lone read of a double-bit
-// line, every port reads all eight lines at once. Each read counts once in its class, and the record keeps the
-// lone read.
+// Four lines in each bank hold a double-bit error and four a single-bit error. After a lone read of a double-bit
+// line, the four ports read them at once, one bank each. Each read counts once in its class, and the record keeps
+// the lone read.
 namespace {
 
 bool inject_and_fill(Bench &b, uint64_t line, bool two_bits, uint32_t bit_a, uint32_t bit_b) {
@@ -502,14 +502,18 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
   set_tick(b, 0);
   std::vector<uint64_t> lines;
   std::set<uint64_t> doubles;
-  for (int bank = 0; bank < 4; ++bank) {
-    const uint64_t d = bank_line(0x34, bank, 20 + bank, 0);
-    const uint64_t s = bank_line(0x34, bank, 28 + bank, 0);
-    if (!inject_and_fill(b, d, true, 64 * bank + 3, 64 * bank + 40)) return false;
-    if (!inject_and_fill(b, s, false, 64 * bank + 17, 0)) return false;
-    lines.push_back(d);
-    lines.push_back(s);
-    doubles.insert(d);
+  constexpr int kPerBank = 4;
+  for (int k = 0; k < kPerBank; ++k) {
+    for (int bank = 0; bank < 4; ++bank) {
+      const uint32_t word = static_cast<uint32_t>((bank + k) % 8);
+      const uint64_t d = bank_line(0x34, bank, 20 + k, 0);
+      const uint64_t s = bank_line(0x34, bank, 28 + k, 0);
+      if (!inject_and_fill(b, d, true, 64 * word + 3, 64 * word + 40)) return false;
+      if (!inject_and_fill(b, s, false, 64 * word + 17, 0)) return false;
+      lines.push_back(d);
+      lines.push_back(s);
+      doubles.insert(d);
+    }
   }
   clear_log(b, f.log);
   const size_t lone = f.probe.ops.size();
@@ -522,14 +526,12 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
   f.log.event(err_class::EccUncorrectable, f.probe.ops[lone].accept, 0, false, lines[0]);
   expect_log(b, f.log, "after the lone read");
 
-  // Each round reads one line in every bank from the four ports, first the double-bit lines, then the single-bit
-  // lines, then both mixed.
-  std::vector<uint64_t> double_lines, single_lines;
-  for (int bank = 0; bank < 4; ++bank) {
-    double_lines.push_back(lines[2 * bank]);
-    single_lines.push_back(lines[2 * bank + 1]);
-  }
-  constexpr int kRounds = 64;
+  // Port p reads the lines of bank p in turn, so every bank reads its data array in the same cycles, first the
+  // double-bit lines, then the single-bit lines, then both mixed over all banks. Reads of one line follow each
+  // other slowly, and ports that read every bank in turn fall into step on one bank, so both are avoided.
+  // lines[2 * (4 * k + bank)] is double-bit line k of the bank, the next one its single-bit line
+  auto bank_pick = [&](int port, int round, int kind) { return lines[2 * (4 * (round % kPerBank) + port) + kind]; };
+  constexpr int kRounds = 256;
   int double_reads = 0, single_reads = 0;
   auto storm = [&](const char *what, const std::function<uint64_t(int port, int round)> &pick) {
     const size_t from = f.probe.ops.size();
@@ -537,8 +539,11 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
       for (int p = 0; p < kPorts; ++p) b.engines[p]->push(read_burst(pick(p, r), static_cast<uint8_t>(r % kAxiIds)));
     if (!b.run_until([&] { return all_idle(b); }, 20000, what)) return false;
     int seen = 0;
+    uint64_t first = ~0ull, last = 0;
     for (size_t i = from; i < f.probe.ops.size(); ++i) {
       const Op &op = f.probe.ops[i];
+      first = std::min(first, op.answer);
+      last = std::max(last, op.answer);
       const bool two = doubles.count(op.line) != 0;
       f.log.event(two ? err_class::EccUncorrectable : err_class::EccCorrected, op.answer, 0, false, op.line);
       (two ? double_reads : single_reads)++;
@@ -549,11 +554,13 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
              static_cast<unsigned long long>(op.line), two ? "double-bit" : "single-bit", op.resp);
     }
     if (seen != kRounds * kPorts) FAIL(b, "%s: %d of %d reads seen", what, seen, kRounds * kPorts);
+    printf("%s: %s: %d reads answered over cycles %llu to %llu\n", g_test, what, seen,
+           static_cast<unsigned long long>(first), static_cast<unsigned long long>(last));
     expect_log(b, f.log, what);
     return !b.fatal();
   };
-  if (!storm("double-bit storm", [&](int p, int r) { return double_lines[(p + r) % 4]; })) return false;
-  if (!storm("single-bit storm", [&](int p, int r) { return single_lines[(p + r) % 4]; })) return false;
+  if (!storm("double-bit storm", [&](int p, int r) { return bank_pick(p, r, 0); })) return false;
+  if (!storm("single-bit storm", [&](int p, int r) { return bank_pick(p, r, 1); })) return false;
   if (!storm("mixed storm", [&](int p, int r) { return lines[(p * 3 + r) % lines.size()]; })) return false;
   printf("%s: %d reads of double-bit lines and %d of single-bit lines\n", g_test, double_reads, single_reads);
   expect_log(b, f.log, "after the sustained reads");
