@@ -399,15 +399,18 @@ void setup_spec_directed(Bench &b) {
 }
 
 // TWO LINK-DOWNS
-// Reads and writes of every class wait in the ports with D2H Req credits at zero. The link goes down, comes
-// back with the credits still held, takes more waiting work and goes down again. Every operation accepted
-// before the second activation fails, none of their lines is requested afterwards, and new work is served.
+// Reads and writes of every class wait in the ports with D2H Req credits at zero, and port 3 holds back the W
+// data of its writes, so they stay in the port. The link goes down, comes back with the credits still held, takes
+// more waiting work and goes down again. Port 3 then sends its W data. Every operation accepted before the second
+// activation fails, none of their lines is requested afterwards, and new work is served.
 bool body_link_down_twice(Bench &b, Rng &rng) {
   Frame f;
   begin(b, f, "link_down_twice");
   HostModel &h = b.host;
   const size_t events_from = h.events.size();
   if (!drain_req_credits(b, 0x30)) return false;
+  AxiEngine &held_w = *b.engines[kPorts - 1];
+  held_w.knobs.w_gap = 1.0;
 
   auto load = [&](uint64_t group, int count) {
     for (int n = 0; n < count; ++n) {
@@ -445,6 +448,7 @@ bool body_link_down_twice(Bench &b, Rng &rng) {
          static_cast<unsigned long long>(second_down), static_cast<unsigned long long>(active),
          f.probe.ops.size());
   release_all(b);
+  held_w.knobs.w_gap = 0.0;
 
   // new work after the second activation
   const size_t before_new = f.probe.ops.size();
