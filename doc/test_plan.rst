@@ -219,10 +219,10 @@ Maintenance, registers and recovery
        in DIRTY_LOST.
      - Reset and link recovery
    * - ``link_down_twice_1``
-     - Reads and writes of every class wait in the ports with D2H Req
-       credits at zero through two link-downs. Every operation accepted
-       before the second activation fails and none of its lines is
-       requested again.
+     - Reads and writes of every class wait with D2H Req credits at zero
+       through two link-downs, and one port holds back its W data until
+       after the second activation. Every operation accepted before the
+       second activation fails and none of its lines is requested again.
      - Reset and link recovery
 
 Write trackers and CQIDs
