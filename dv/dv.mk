@@ -31,3 +31,24 @@ $(DV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_M
 
 sim-test: $(DV_SIM_BIN)
 	DV_SIM_BIN=$(DV_SIM_BIN) bash dv/run_tests.sh
+
+# COVERAGE-INSTRUMENTED HARNESS
+# Same sources and checks as the test build, in its own object folder, with line, branch and cover-property
+# counters. Each run writes its counts to INY_COV_DIR.
+
+DV_COV_OBJ_DIR ?= obj/vcov
+DV_COV_SIM_BIN ?= obj/iny_sim_cov
+DV_COV_JOBS    ?= $(DV_JOBS)
+
+.PHONY: sim-cov
+
+sim-cov: $(DV_COV_SIM_BIN)
+
+$(DV_COV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) dv/dv.mk
+	@test -f $(DV_RTL_F) || { echo "dv.mk: missing $(DV_RTL_F)"; exit 1; }
+	@mkdir -p $(DV_COV_OBJ_DIR) $(dir $(DV_COV_SIM_BIN))
+	verilator $(subst -j $(DV_JOBS),-j $(DV_COV_JOBS),$(DV_VERILATOR_FLAGS)) --coverage-line --coverage-user \
+		$(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_COV_OBJ_DIR) \
+		-CFLAGS "-std=c++17 -I$(abspath dv/sim) -I$(abspath $(DV_MODEL_DIR)) -I$(abspath sw)" \
+		-o $(abspath $(DV_COV_SIM_BIN)) \
+		$(abspath $(DV_SIM_SRC)) $(abspath $(DV_MODEL_SRC))

@@ -1,5 +1,13 @@
 #include "iny_dut.h"
 
+#include <cstdlib>
+#include <string>
+#include <unistd.h>
+
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 #define INY_BIND_AXI(p)                              \
   do {                                               \
     AxiPins &a = axi[p];                             \
@@ -61,7 +69,15 @@ Dut::Dut(int argc, char **argv) : context_(new VerilatedContext) {
   t.eval();
 }
 
-Dut::~Dut() { top_->final(); }
+Dut::~Dut() {
+  top_->final();
+#if VM_COVERAGE
+  // one file per process, so runs in parallel never share a database
+  const char *dir = getenv("INY_COV_DIR");
+  const std::string path = std::string(dir ? dir : ".") + "/cov_" + std::to_string(getpid()) + ".dat";
+  context_->coveragep()->write(path.c_str());
+#endif
+}
 
 void Dut::eval_low() {
   top_->clk = 0;

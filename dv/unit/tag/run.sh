@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
-obj=obj/unit_tag
+obj=${TAG_UNIT_OBJ:-obj/unit_tag}
 bin=$obj/Vtb_iny_tag
 limit=${TAG_TEST_TIMEOUT:-900}
 
@@ -55,7 +55,9 @@ if ! command -v verilator > /dev/null; then
   build_error="verilator not found"
 elif [ ! -f rtl/core/iny_tag.sv ]; then
   build_error="rtl/core/iny_tag.sv missing"
-elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j 2 \
+# TAG_UNIT_VFLAGS adds build options (the coverage build), TAG_UNIT_COV_DIR collects each run's counts.
+# shellcheck disable=SC2086
+elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j 2 ${TAG_UNIT_VFLAGS:-} \
   --top-module tb_iny_tag -Idv/unit/tag -Mdir "$obj" -o Vtb_iny_tag "${srcs[@]}" > "$obj/build.log" 2>&1; then
   build_error="build failed, see $obj/build.log"
 elif [ ! -x "$bin" ]; then
@@ -72,7 +74,10 @@ for entry in "${tests[@]}"; do
   fi
 
   log=$obj/$name.log
-  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$name" +seed="$seed" > "$log" 2>&1
+  cov_arg=()
+  [ -n "${TAG_UNIT_COV_DIR:-}" ] && cov_arg=(+verilator+coverage+file+"$TAG_UNIT_COV_DIR/tag_$name.dat")
+  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$name" +seed="$seed" \
+    "${cov_arg[@]}" > "$log" 2>&1
   rc=$?
   verdict=$(grep -E "^(PASS|FAIL) $name" "$log" | tail -n 1)
   if [ $rc -eq 0 ] && [ "$verdict" = "PASS $name" ]; then
