@@ -228,6 +228,115 @@ trackers around them.
    * - ``sweep_lost_lines``
      - The recovery sweep reports every M line it clears.
 
+Cover points
+============
+
+The cover properties of ``rtl/chk/iny_cover_chk.sv`` watch the link, AXI and
+error-log ports of the top level, plus the fill level of the trackers and
+replay buffers. They are built into every top-level test. ``make coverage``
+counts them over the top-level list and fails on any point below that was
+never reached, and on any cover property in a checker that this table does
+not list.
+
+Reads and their answers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - reached when
+   * - ``cp_read_go_i``, ``cp_read_go_s``, ``cp_read_go_e``,
+       ``cp_read_go_m``, ``cp_read_go_err``
+     - A GO with each GO state is taken for a read tracker.
+   * - ``cp_read_data_before_go``
+     - The H2D Data of a read is taken while its GO is still due.
+   * - ``cp_read_go_before_data``
+     - The GO of a read is taken while its H2D Data is still due.
+   * - ``cp_d2h_rd_shared``, ``cp_d2h_rd_any``, ``cp_d2h_rd_own``,
+       ``cp_d2h_rd_own_no_data``
+     - Each read request is sent.
+
+Writes, evictions and maintenance:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - reached when
+   * - ``cp_d2h_dirty_evict``, ``cp_d2h_clean_evict``,
+       ``cp_d2h_clean_evict_no_data``, ``cp_d2h_wr_inv``,
+       ``cp_d2h_itom_wr``, ``cp_d2h_wo_wr_inv``, ``cp_d2h_wo_wr_inv_f``,
+       ``cp_d2h_cl_flush``, ``cp_d2h_cache_flushed``
+     - Each write, evict and flush request is sent.
+   * - ``cp_write_go_write_pull``, ``cp_write_go_write_pull_drop``,
+       ``cp_write_go_err_write_pull``
+     - Each single-message answer to a write tracker is taken.
+   * - ``cp_write_pull_then_go``
+     - A WrInv gets its WritePull and then its GO.
+   * - ``cp_weak_fast_go_then_ext_cmp``, ``cp_weak_ext_cmp_then_fast_go``
+     - A weakly ordered write gets Fast_GO_WritePull and ExtCmp in each
+       order.
+   * - ``cp_weak_ext_cmp_then_go_err_write_pull``
+     - A weakly ordered write gets GO_ERR_WritePull after its ExtCmp.
+
+Snoops, races and full queues:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - reached when
+   * - ``cp_snoop_rsp_i_hit_i``, ``cp_snoop_rsp_v_hit_v``,
+       ``cp_snoop_rsp_i_hit_se``, ``cp_snoop_rsp_s_hit_se``,
+       ``cp_snoop_rsp_s_fwd_m``, ``cp_snoop_rsp_i_fwd_m``
+     - Each snoop answer is sent.
+   * - ``cp_snoop_meets_read``
+     - A snoop is taken for a line whose read still waits for its GO or
+       data.
+   * - ``cp_snoop_meets_evict``
+     - A snoop is taken for a line whose evict has not been answered.
+   * - ``cp_bogus_data``
+     - D2H Data goes out with Bogus set.
+   * - ``cp_d2h_req_two_lanes``, ``cp_h2d_rsp_two_lanes``
+     - Both lanes of D2H Req or of H2D Rsp transfer in one cycle.
+   * - ``cp_h2d_rsp_one_tracker_two_lanes``
+     - Both H2D Rsp lanes carry messages for one tracker in one cycle.
+   * - ``cp_d2h_req_held``, ``cp_d2h_data_held``
+     - D2H Req or D2H Data waits for the host's ready.
+   * - ``cp_replay_full``
+     - A bank's replay buffer has no free entry.
+   * - ``cp_read_trackers_full``, ``cp_write_trackers_full``,
+       ``cp_snoop_trackers_full``
+     - Every read tracker of a bank, every write tracker or every snoop
+       tracker is busy.
+
+Errors and recovery:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - reached when
+   * - ``cp_err_ecc_corrected``, ``cp_err_ecc_uncorrectable``,
+       ``cp_err_poison_received``, ``cp_err_go_err``,
+       ``cp_err_go_err_write_pull``, ``cp_err_illegal_drop``,
+       ``cp_err_protocol``, ``cp_err_timeout``, ``cp_err_dirty_lost``,
+       ``cp_err_flush``
+     - An error of each class reaches the error log.
+   * - ``cp_poison_in``, ``cp_poison_out``
+     - Poisoned H2D Data is taken, or poisoned D2H Data is sent.
+   * - ``cp_axi_read_slverr``, ``cp_axi_write_slverr``
+     - An R beat or a B response carries SLVERR.
+   * - ``cp_irq``
+     - ``irq`` is asserted.
+   * - ``cp_reset_in_flight``, ``cp_link_down_in_flight``
+     - Block reset or link-down arrives while a read waits for its GO or
+       data.
+
 Other checks
 ============
 

@@ -14,3 +14,4 @@ rtl/chk/iny_tag_chk.sv
 rtl/chk/iny_tag_decide_chk.sv
 rtl/chk/iny_wb_chk.sv
 rtl/chk/iny_perf_mon.sv
+rtl/chk/iny_cover_chk.sv
