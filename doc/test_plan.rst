@@ -238,6 +238,12 @@ counts them over the top-level list and fails on any point below that was
 never reached, and on any cover property in a checker that this table does
 not list.
 
+The same runs and the tag pipeline unit tests give Verilator line and branch
+coverage of ``rtl/`` without the checkers, merged over every instance of a
+unit. A branch is an if or else arm, either side of a ``?:`` or a case
+item. Lines and branches must each reach 90%.
+Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``.
+
 Reads and their answers:
 
 .. list-table::
@@ -336,6 +342,30 @@ Errors and recovery:
    * - ``cp_reset_in_flight``, ``cp_link_down_in_flight``
      - Block reset or link-down arrives while a read waits for its GO or
        data.
+
+Three directed tests reach cover points that no other test reaches. Their
+expected answers come from the scoreboard and the error classes of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``snoop_trackers_full_1``
+     - 80 snoops of lines whose GO has arrived and whose data is held, so
+       every snoop tracker is busy and H2D Req waits for credits.
+     - Snoops, Credits
+   * - ``illegal_drop_1``
+     - A full-line strong write answered GO_WritePull_Drop: SLVERR and one
+       ILLEGAL_DROP.
+     - Illegal and late messages
+   * - ``illegal_opcode_1``
+     - H2D Rsp opcode 7 for a busy write tracker: dropped, one
+       ILLEGAL_MESSAGE, and the write completes on its real answer.
+     - Illegal and late messages
 
 Other checks
 ============

@@ -7,38 +7,38 @@ module iny_cover_chk
     input logic link_up,
 
     // link channels
-    input logic                       d2h_req0_valid,
-    input d2h_req_op_e                d2h_req0_opcode,
-    input logic           [CqidW-1:0] d2h_req0_cqid,
-    input line_addr_t                 d2h_req0_addr,
-    input logic                       d2h_req1_valid,
-    input d2h_req_op_e                d2h_req1_opcode,
-    input logic           [CqidW-1:0] d2h_req1_cqid,
-    input line_addr_t                 d2h_req1_addr,
-    input logic                       d2h_req_ready,
-    input logic                       d2h_rsp_valid,
-    input d2h_rsp_op_e                d2h_rsp_opcode,
-    input logic                       d2h_rsp_ready,
-    input logic                       d2h_data_valid,
-    input logic                       d2h_data_bogus,
-    input logic                       d2h_data_poison,
-    input logic                       d2h_data_ready,
-    input logic                       h2d_req_valid,
-    input line_addr_t                 h2d_req_addr,
-    input logic                       h2d_req_ready,
-    input logic                       h2d_rsp0_valid,
-    input h2d_rsp_op_e                h2d_rsp0_opcode,
-    input logic           [CqidW-1:0] h2d_rsp0_cqid,
-    input go_state_e                  h2d_rsp0_go_state,
-    input logic                       h2d_rsp1_valid,
-    input h2d_rsp_op_e                h2d_rsp1_opcode,
-    input logic           [CqidW-1:0] h2d_rsp1_cqid,
-    input go_state_e                  h2d_rsp1_go_state,
-    input logic                       h2d_rsp_ready,
-    input logic                       h2d_data_valid,
-    input logic           [CqidW-1:0] h2d_data_cqid,
-    input logic                       h2d_data_poison,
-    input logic                       h2d_data_ready,
+    input logic                    d2h_req0_valid,
+    input d2h_req_op_e             d2h_req0_opcode,
+    input logic        [CqidW-1:0] d2h_req0_cqid,
+    input line_addr_t              d2h_req0_addr,
+    input logic                    d2h_req1_valid,
+    input d2h_req_op_e             d2h_req1_opcode,
+    input logic        [CqidW-1:0] d2h_req1_cqid,
+    input line_addr_t              d2h_req1_addr,
+    input logic                    d2h_req_ready,
+    input logic                    d2h_rsp_valid,
+    input d2h_rsp_op_e             d2h_rsp_opcode,
+    input logic                    d2h_rsp_ready,
+    input logic                    d2h_data_valid,
+    input logic                    d2h_data_bogus,
+    input logic                    d2h_data_poison,
+    input logic                    d2h_data_ready,
+    input logic                    h2d_req_valid,
+    input line_addr_t              h2d_req_addr,
+    input logic                    h2d_req_ready,
+    input logic                    h2d_rsp0_valid,
+    input h2d_rsp_op_e             h2d_rsp0_opcode,
+    input logic        [CqidW-1:0] h2d_rsp0_cqid,
+    input go_state_e               h2d_rsp0_go_state,
+    input logic                    h2d_rsp1_valid,
+    input h2d_rsp_op_e             h2d_rsp1_opcode,
+    input logic        [CqidW-1:0] h2d_rsp1_cqid,
+    input go_state_e               h2d_rsp1_go_state,
+    input logic                    h2d_rsp_ready,
+    input logic                    h2d_data_valid,
+    input logic        [CqidW-1:0] h2d_data_cqid,
+    input logic                    h2d_data_poison,
+    input logic                    h2d_data_ready,
 
     // AXI responses, every port
     input logic [NumPorts-1:0] axi_rvalid,
@@ -51,7 +51,7 @@ module iny_cover_chk
 
     // error log
     input logic       [NumErrSrc-1:0] err_valid,
-    input err_event_t                 err       [NumErrSrc],
+    input err_event_t                 err      [NumErrSrc],
 
     // full trackers and queues, per bank
     input logic [NumBanks-1:0] replay_full,
@@ -109,21 +109,21 @@ module iny_cover_chk
   // SHADOW OF OPEN REQUESTS
   // Kept per CQID from the messages alone. Link recovery aborts every tracker, so the shadow is cleared
   // while the link is down.
-  line_addr_t          read_line    [NumRdCqid];
-  logic [NumRdCqid-1:0] read_go_wait;
-  logic [NumRdCqid-1:0] read_data_wait;
-  line_addr_t          write_line   [NumWrTrk];
-  logic [ NumWrTrk-1:0] evict_open;
-  logic [ NumWrTrk-1:0] write_pull_seen;
-  logic [ NumWrTrk-1:0] fast_go_seen;
-  logic [ NumWrTrk-1:0] ext_cmp_seen;
+  line_addr_t                 read_line                 [NumRdCqid];
+  logic       [NumRdCqid-1:0] read_go_wait;
+  logic       [NumRdCqid-1:0] read_data_wait;
+  line_addr_t                 write_line                [ NumWrTrk];
+  logic       [ NumWrTrk-1:0] evict_open;
+  logic       [ NumWrTrk-1:0] write_pull_seen;
+  logic       [ NumWrTrk-1:0] fast_go_seen;
+  logic       [ NumWrTrk-1:0] ext_cmp_seen;
 
-  logic [1:0] go_before_data;
-  logic [1:0] go_after_pull;
-  logic [1:0] ext_cmp_after_fast_go;
-  logic [1:0] fast_go_after_ext_cmp;
-  logic [1:0] go_err_pull_after_ext_cmp;
-  logic       data_before_go;
+  logic       [          1:0] go_before_data;
+  logic       [          1:0] go_after_pull;
+  logic       [          1:0] ext_cmp_after_fast_go;
+  logic       [          1:0] fast_go_after_ext_cmp;
+  logic       [          1:0] go_err_pull_after_ext_cmp;
+  logic                       data_before_go;
 
   always_comb begin
     go_before_data = '0;
@@ -176,11 +176,13 @@ module iny_cover_chk
         if (rsp_take[lane] && is_write_cqid(rsp_cqid[lane])) begin
           evict_open[WrTrkW'(rsp_cqid[lane])] <= 1'b0;
           if (rsp_opcode[lane] == H2D_WRITE_PULL) write_pull_seen[WrTrkW'(rsp_cqid[lane])] <= 1'b1;
-          if (rsp_opcode[lane] == H2D_FAST_GO_WRITE_PULL) fast_go_seen[WrTrkW'(rsp_cqid[lane])] <= 1'b1;
+          if (rsp_opcode[lane] == H2D_FAST_GO_WRITE_PULL)
+            fast_go_seen[WrTrkW'(rsp_cqid[lane])] <= 1'b1;
           if (rsp_opcode[lane] == H2D_EXT_CMP) ext_cmp_seen[WrTrkW'(rsp_cqid[lane])] <= 1'b1;
         end
       end
-      if (data_take && h2d_data_cqid < CqidW'(NumRdCqid)) read_data_wait[RdCqidW'(h2d_data_cqid)] <= 1'b0;
+      if (data_take && h2d_data_cqid < CqidW'(NumRdCqid))
+        read_data_wait[RdCqidW'(h2d_data_cqid)] <= 1'b0;
     end
   end
 
@@ -193,7 +195,8 @@ module iny_cover_chk
     snoop_meets_read  = 1'b0;
     snoop_meets_evict = 1'b0;
     for (int c = 0; c < NumRdCqid; c++) begin
-      if ((read_go_wait[c] || read_data_wait[c]) && read_line[c] == h2d_req_addr) snoop_meets_read = 1'b1;
+      if ((read_go_wait[c] || read_data_wait[c]) && read_line[c] == h2d_req_addr)
+        snoop_meets_read = 1'b1;
     end
     for (int c = 0; c < NumWrTrk; c++) begin
       if (evict_open[c] && write_line[c] == h2d_req_addr) snoop_meets_evict = 1'b1;
@@ -216,7 +219,7 @@ module iny_cover_chk
 
   // GO STATES ON READS
   logic [1:0] read_go;
-  go_state_e  read_state[2];
+  go_state_e read_state[2];
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -401,72 +404,72 @@ module iny_cover_chk
 endmodule
 
 bind iny_dcoh iny_cover_chk u_cover_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .link_up          (link_up),
-    .d2h_req0_valid   (d2h_req0_valid),
-    .d2h_req0_opcode  (d2h_req0_opcode),
-    .d2h_req0_cqid    (d2h_req0_cqid),
-    .d2h_req0_addr    (d2h_req0_addr),
-    .d2h_req1_valid   (d2h_req1_valid),
-    .d2h_req1_opcode  (d2h_req1_opcode),
-    .d2h_req1_cqid    (d2h_req1_cqid),
-    .d2h_req1_addr    (d2h_req1_addr),
-    .d2h_req_ready    (d2h_req_ready),
-    .d2h_rsp_valid    (d2h_rsp_valid),
-    .d2h_rsp_opcode   (d2h_rsp_opcode),
-    .d2h_rsp_ready    (d2h_rsp_ready),
-    .d2h_data_valid   (d2h_data_valid),
-    .d2h_data_bogus   (d2h_data_bogus),
-    .d2h_data_poison  (d2h_data_poison),
-    .d2h_data_ready   (d2h_data_ready),
-    .h2d_req_valid    (h2d_req_valid),
-    .h2d_req_addr     (h2d_req_addr),
-    .h2d_req_ready    (h2d_req_ready),
-    .h2d_rsp0_valid   (h2d_rsp0_valid),
-    .h2d_rsp0_opcode  (h2d_rsp0_opcode),
-    .h2d_rsp0_cqid    (h2d_rsp0_cqid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_up(link_up),
+    .d2h_req0_valid(d2h_req0_valid),
+    .d2h_req0_opcode(d2h_req0_opcode),
+    .d2h_req0_cqid(d2h_req0_cqid),
+    .d2h_req0_addr(d2h_req0_addr),
+    .d2h_req1_valid(d2h_req1_valid),
+    .d2h_req1_opcode(d2h_req1_opcode),
+    .d2h_req1_cqid(d2h_req1_cqid),
+    .d2h_req1_addr(d2h_req1_addr),
+    .d2h_req_ready(d2h_req_ready),
+    .d2h_rsp_valid(d2h_rsp_valid),
+    .d2h_rsp_opcode(d2h_rsp_opcode),
+    .d2h_rsp_ready(d2h_rsp_ready),
+    .d2h_data_valid(d2h_data_valid),
+    .d2h_data_bogus(d2h_data_bogus),
+    .d2h_data_poison(d2h_data_poison),
+    .d2h_data_ready(d2h_data_ready),
+    .h2d_req_valid(h2d_req_valid),
+    .h2d_req_addr(h2d_req_addr),
+    .h2d_req_ready(h2d_req_ready),
+    .h2d_rsp0_valid(h2d_rsp0_valid),
+    .h2d_rsp0_opcode(h2d_rsp0_opcode),
+    .h2d_rsp0_cqid(h2d_rsp0_cqid),
     .h2d_rsp0_go_state(h2d_rsp0_go_state),
-    .h2d_rsp1_valid   (h2d_rsp1_valid),
-    .h2d_rsp1_opcode  (h2d_rsp1_opcode),
-    .h2d_rsp1_cqid    (h2d_rsp1_cqid),
+    .h2d_rsp1_valid(h2d_rsp1_valid),
+    .h2d_rsp1_opcode(h2d_rsp1_opcode),
+    .h2d_rsp1_cqid(h2d_rsp1_cqid),
     .h2d_rsp1_go_state(h2d_rsp1_go_state),
-    .h2d_rsp_ready    (h2d_rsp_ready),
-    .h2d_data_valid   (h2d_data_valid),
-    .h2d_data_cqid    (h2d_data_cqid),
-    .h2d_data_poison  (h2d_data_poison),
-    .h2d_data_ready   (h2d_data_ready),
-    .axi_rvalid       ({s3_axi_rvalid, s2_axi_rvalid, s1_axi_rvalid, s0_axi_rvalid}),
-    .axi_rready       ({s3_axi_rready, s2_axi_rready, s1_axi_rready, s0_axi_rready}),
-    .axi_rslverr      ({
+    .h2d_rsp_ready(h2d_rsp_ready),
+    .h2d_data_valid(h2d_data_valid),
+    .h2d_data_cqid(h2d_data_cqid),
+    .h2d_data_poison(h2d_data_poison),
+    .h2d_data_ready(h2d_data_ready),
+    .axi_rvalid({s3_axi_rvalid, s2_axi_rvalid, s1_axi_rvalid, s0_axi_rvalid}),
+    .axi_rready({s3_axi_rready, s2_axi_rready, s1_axi_rready, s0_axi_rready}),
+    .axi_rslverr({
       s3_axi_rresp == AXI_SLVERR,
       s2_axi_rresp == AXI_SLVERR,
       s1_axi_rresp == AXI_SLVERR,
       s0_axi_rresp == AXI_SLVERR
     }),
-    .axi_bvalid       ({s3_axi_bvalid, s2_axi_bvalid, s1_axi_bvalid, s0_axi_bvalid}),
-    .axi_bready       ({s3_axi_bready, s2_axi_bready, s1_axi_bready, s0_axi_bready}),
-    .axi_bslverr      ({
+    .axi_bvalid({s3_axi_bvalid, s2_axi_bvalid, s1_axi_bvalid, s0_axi_bvalid}),
+    .axi_bready({s3_axi_bready, s2_axi_bready, s1_axi_bready, s0_axi_bready}),
+    .axi_bslverr({
       s3_axi_bresp == AXI_SLVERR,
       s2_axi_bresp == AXI_SLVERR,
       s1_axi_bresp == AXI_SLVERR,
       s0_axi_bresp == AXI_SLVERR
     }),
-    .irq              (irq),
-    .err_valid        (events.err_valid),
-    .err              (events.err),
-    .replay_full      ({
+    .irq(irq),
+    .err_valid(events.err_valid),
+    .err(events.err),
+    .replay_full({
       u_tag.g_bank[3].u_bank.u_replay.free_count == '0,
       u_tag.g_bank[2].u_bank.u_replay.free_count == '0,
       u_tag.g_bank[1].u_bank.u_replay.free_count == '0,
       u_tag.g_bank[0].u_bank.u_replay.free_count == '0
     }),
-    .rd_trk_full      ({
+    .rd_trk_full({
       &u_mshr.g_bank[3].u_bank.busy,
       &u_mshr.g_bank[2].u_bank.busy,
       &u_mshr.g_bank[1].u_bank.busy,
       &u_mshr.g_bank[0].u_bank.busy
     }),
-    .wr_trk_full      (&u_wb.busy),
-    .snp_trk_full     (&u_snp.busy)
+    .wr_trk_full(&u_wb.busy),
+    .snp_trk_full(&u_snp.busy)
 );
