@@ -8,6 +8,7 @@
 
 #include "iny_directed.h"
 #include "iny_err_directed.h"
+#include "iny_cov_directed.h"
 #include "iny_mutant_directed.h"
 #include "iny_traffic.h"
 
@@ -681,6 +682,12 @@ const std::vector<Scenario> &scenarios() {
        nullptr, setup_directed_only, directed(body_long_incr_write)},
       {"victim_beside_pending", "a miss in a set whose way 0 waits for a held fill and ways 1 to 15 are valid", 0,
        0.0, nullptr, setup_directed_only, directed(body_victim_beside_pending)},
+      {"snoop_trackers_full", "snoops behind GOs whose data is held, more than there are snoop trackers", 0,
+       0.0, nullptr, setup_directed_only, directed(body_snoop_trackers_full)},
+      {"illegal_drop", "a full-line strong write answered GO_WritePull_Drop", 0, 0.0, nullptr, setup_err_only,
+       directed(body_illegal_drop)},
+      {"illegal_opcode", "H2D Rsp opcode 7 for a busy write tracker", 0, 0.0, nullptr, setup_err_only,
+       directed(body_illegal_opcode)},
   };
   return table;
 }
