@@ -31,8 +31,8 @@ jobs=${COVERAGE_JOBS:-$(( cores < free_mb / 600 ? cores : free_mb / 600 ))}
 echo "coverage: $jobs jobs"
 
 # BUILD AND RUN
-# The tag unit testbench builds and runs beside the harness build, and the top-level list then takes every
-# job slot.
+# The tag unit testbench builds and runs in the background, one test at a time, beside the harness build
+# and the top-level list.
 rm -rf "$runs" "$out/logs"
 mkdir -p "$runs"
 start=$SECONDS
@@ -47,15 +47,14 @@ if ! make --no-print-directory "$bin" DV_COV_JOBS="$jobs" > obj/cov_build.log 2>
 fi
 echo "coverage: harness build $((SECONDS - start))s"
 
-wait "$tag_pid"
-tag_rc=$?
-echo "coverage: tag unit build and runs done at $((SECONDS - start))s"
-
 start=$SECONDS
 INY_COV_DIR=$runs DV_TEST_TIMEOUT=${DV_TEST_TIMEOUT:-900} DV_SIM_BIN=$bin DV_TEST_JOBS=$jobs \
   DV_TEST_LOGS=$out/logs bash dv/run_tests.sh > "$out/top.log" 2>&1
 top_rc=$?
 echo "coverage: top-level runs $((SECONDS - start))s with $jobs jobs"
+wait "$tag_pid"
+tag_rc=$?
+echo "coverage: tag unit build and runs ended $((SECONDS - start))s after the top-level runs began"
 
 problem=""
 if [ "$top_rc" -ne 0 ]; then
