@@ -89,8 +89,8 @@ bool body_snoop_trackers_full(Bench &b, Rng &) {
 
 // ILLEGAL DROP
 // The host answers a full-line strong write (ItoMWr) with GO_WritePull_Drop in place of its GO_WritePull. The
-// write must complete with SLVERR and the drop must be logged once as ILLEGAL_DROP. The line is not touched
-// again, because the host model keeps the line of a request it stopped answering open until recovery.
+// write must complete with SLVERR and the drop must be logged once as ILLEGAL_DROP, and a read of the line
+// afterwards is checked by the scoreboard.
 bool body_illegal_drop(Bench &b, Rng &rng) {
   HostModel &h = b.host;
   AxiEngine &port = *b.engines[1];
@@ -131,7 +131,8 @@ bool body_illegal_drop(Bench &b, Rng &rng) {
   port.on_b = nullptr;
   if (!clear_log(b, INY_ERR_ILLEGAL_DROP)) return false;
 
-  if (!b.run_until([&] { return all_idle(b); }, 20000, "the end of the drop")) return false;
+  port.push(read_burst(line, 4));
+  if (!b.run_until([&] { return all_idle(b); }, 20000, "the read after the drop")) return false;
   return !b.fatal();
 }
 
