@@ -49,9 +49,8 @@ module iny_cover_chk
     input logic [NumPorts-1:0] axi_bslverr,
     input logic                irq,
 
-    // error log
-    input logic       [NumErrSrc-1:0] err_valid,
-    input err_event_t                 err      [NumErrSrc],
+    // error classes raised in the error log this cycle
+    input logic [NumErrClasses-1:0] err_logged,
 
     // full trackers and queues, per bank
     input logic [NumBanks-1:0] replay_full,
@@ -206,16 +205,6 @@ module iny_cover_chk
   end
 
   assign read_in_flight = (read_go_wait | read_data_wait) != '0;
-
-  // ERROR CLASSES LOGGED
-  logic [NumErrClasses-1:0] err_logged;
-
-  always_comb begin
-    err_logged = '0;
-    for (int s = 0; s < NumErrSrc; s++) begin
-      if (err_valid[s]) err_logged[err[s].err_class] = 1'b1;
-    end
-  end
 
   // GO STATES ON READS
   logic [1:0] read_go;
@@ -456,8 +445,7 @@ bind iny_dcoh iny_cover_chk u_cover_chk (
       s0_axi_bresp == AXI_SLVERR
     }),
     .irq(irq),
-    .err_valid(events.err_valid),
-    .err(events.err),
+    .err_logged(u_maint.class_hit),
     .replay_full({
       u_tag.g_bank[3].u_bank.u_replay.free_count == '0,
       u_tag.g_bank[2].u_bank.u_replay.free_count == '0,
