@@ -8,6 +8,7 @@
 
 #include "iny_directed.h"
 #include "iny_err_directed.h"
+#include "iny_cov_directed.h"
 #include "iny_mutant_directed.h"
 #include "iny_spec_directed.h"
 #include "iny_wb_directed.h"
@@ -709,6 +710,12 @@ const std::vector<Scenario> &scenarios() {
        setup_spec_only, directed(body_link_down_unbound)},
       {"write_stall_reads", "write-class answers stopped while reads are answered, dirty victims and reads of them",
        0, 0.0, nullptr, setup_spec_only, directed(body_write_stall_reads)},
+      {"snoop_trackers_full", "snoops behind GOs whose data is held, more than there are snoop trackers", 0,
+       0.0, nullptr, setup_directed_only, directed(body_snoop_trackers_full)},
+      {"illegal_drop", "a full-line strong write answered GO_WritePull_Drop", 0, 0.0, nullptr, setup_err_only,
+       directed(body_illegal_drop)},
+      {"illegal_opcode", "H2D Rsp opcode 7 for a busy write tracker", 0, 0.0, nullptr, setup_err_only,
+       directed(body_illegal_opcode)},
   };
   return table;
 }
