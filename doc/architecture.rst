@@ -112,7 +112,7 @@ Line operation issue
 
 Every port has eight lane queues of four entries, a read and a write queue for each bank, and each queue head drives
 its own lane into the bank's S0. The bank arbitrates its eight lanes round robin. An op that its bank holds back
-(set hazard, no replay room, no write-tracker room, flush hold) therefore stops only the ops behind it in the same
+(tag-half hold, no replay room, no write-tracker room, flush hold) therefore stops only the ops behind it in the same
 queue. A weak write waiting for a write tracker never stops a read, and a busy bank never stops another bank. A
 walker stalls only when the queue of its next op is full.
 
@@ -167,14 +167,13 @@ Bank pipeline
 Each bank takes one operation per cycle through four stages.
 
 S0, arbitration
-  Snoops and installs are served round robin ahead of everything else, so each waits at most one cycle for the
-  other. A snoop woken in the replay buffer takes the snoop turn ahead of a new snoop. A new snoop lets a waiting
-  install of its own line go first, because taken ahead of it the snoop would only park on that install. Then come replays of AXI
-  operations, recovery sweep sets that still hold M lines, maintenance operations, and the port lanes round robin
-  (a read and a write lane per port). An operation is not issued when
-  its set matches an operation in S1, S2 or S3 (the set-hazard stall), and another source may go instead. The tag
-  array is two one-port halves by set parity, and S0 issues no tag read to the half that S3 writes in that cycle.
-  Installs do not read tags.
+  Snoops go first, a snoop woken in the replay buffer ahead of a new one, so a bank looks up one snoop per cycle. A
+  snoop lets a waiting install of its own line go first, because taken ahead of it the snoop would only park on that
+  install. An install that has waited while four snoops were taken goes next, which bounds the install wait. Then
+  come installs, replays of AXI operations, recovery sweep sets that still hold M lines, maintenance operations, and
+  the port lanes round robin (a read and a write lane per port). An operation is not held because its set is in S1
+  to S3. Only maintenance operations and sweep sets keep the set-hazard stall. The tag array is two one-port halves
+  by set parity, and S0 issues no tag read to the half that S3 writes in that cycle. Installs do not read tags.
 
 S0 credits
   An operation is issued only with a data-queue credit in hand. Each bank queue has eight entries, and two are held
@@ -183,8 +182,9 @@ S0 credits
   operation is issued only while the free replay entries outnumber the AXI operations already in S1 to S3.
 
 S1, array read
-  The tag row and the state word of the set are read. The line address is looked up in the bank's read trackers, in
-  every write tracker, in the CLFlush trackers and in the replay buffer.
+  The tag row and the state word of the set come out of the arrays, read on the clock edge that ends S0. The line
+  address is looked up in the bank's read trackers, in every write tracker, in the CLFlush trackers and in the
+  replay buffer.
 
 S2, compare
   The 16-way tag compare, the state of the hit way and the victim (first invalid way, else pseudo-LRU among ways not
@@ -205,7 +205,22 @@ S3, orphaned trackers
   buffer) and leaves the tag, the state and the tracker unchanged. The late GO then arrives as a normal install
   with the orphan flag, which writes the GO state and the data but forwards and completes nothing.
 
-There is no bypass of the arrays. The set-hazard stall is what keeps the S1 read current.
+Same-set forwarding
+  Operations of one set follow each other one cycle apart, so an operation can read a row that an older one is
+  still to write. S3 keeps what it wrote (tag row, state word and pseudo-LRU bits) in a holding register for one
+  cycle. An operation in S1 or S2 whose set matches an older one in S2 or S3, or the one in the holding register,
+  takes that row in place of the array read. The youngest older writer wins. The holding register exists because the
+  operation in S0 reads the array on the same edge as the S3 write and gets the old row.
+
+  S3 also forwards every tracker and replay change to younger operations of the same line in S1 and S2: a write
+  tracker allocated, a read tracker retired by its install, a replay entry taken by a parking operation and a
+  replay entry freed. The S2 and S3 CAM hits are corrected with them, as they already are for write trackers that
+  retire on their own, cancelled by a snoop included. A read tracker allocated in the window is seen through the P
+  state of its way, so an AXI operation waits for the bank's next install and a snoop answers RspIHitI, as for any
+  fill without a GO. A CLFlush tracker allocated in the window sends the AXI operation to replay. The data a snoop
+  takes from a write tracker is read from the tracker's live flags in S3. An operation in S0 looks its trackers up
+  one cycle later and needs none of this. No operation parks on a free tracker or replay entry, and operations of
+  one line keep the order in which they entered S1.
 
 Replay buffer
 -------------
@@ -302,7 +317,7 @@ Flow control and deadlock
   return network, where each port, the write-tracker buffer and the snoop buffer take one line per cycle, banks in
   turn.
 - A snoop waits only on a read tracker whose GO has arrived, or in S0 on an install of its line. That tracker needs
-  only H2D Data, which is always consumed, and an install, which S0 serves within a cycle of any snoop.
+  only H2D Data, which is always consumed, and an install, which S0 serves after at most four snoops.
 - A write line operation enters a bank only with all its data in the port write buffer.
 
 Recovery
@@ -390,9 +405,10 @@ Budgets
   data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
   neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
   cycle. Both are known issues.
-- Snoops: two cycles of H2D Rsp ordering, at most one cycle behind an install and three behind a set hazard, S1 to S3
-  and the output register come to about 12 cycles against the 16-cycle limit. S3 never stalls, because data-queue
-  credits are taken in S0.
+- Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A snoop then
+  waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the install of its
+  own line and at most three for the tag-half hold, which gives the bound in the interface specification. S3 never
+  stalls, because data-queue credits are taken in S0.
 
 Model checking
 --------------
@@ -413,23 +429,30 @@ counterexample, so a model that can no longer fail is caught. It stays outside C
        allows and the port rule for H2D Req behind H2D Rsp
      - 1,302,399 states, 93 s
    * - ``model/iny_tag_pipe.m``
-     - one bank cycle by cycle: S0 arbitration, S1 to S3, the set-hazard stall, read and write trackers, the replay
-       buffer, the tracker flags and the H2D Rsp apply bound
-     - 522,799 states, 71 s
+     - one bank cycle by cycle: S0 arbitration with snoop priority, S1 to S3 with the array read on the S0 edge and
+       same-set forwarding, read and write trackers, the replay buffer with its line chain, the tracker flags and
+       the H2D Rsp apply bound
+     - 1,115,305 states, 182 s (three lines), and 53,831 states, 10 s with the liveness pass (two lines)
 
-Both models also prove that from every state a state with no work in flight can be reached. With one fix removed
-each finds its counterexample: the port rule (two writers after a GO-E overtaken by a snoop), R1 (replay overflow),
-R2 (an operation parked on a free tracker), R3 (a snoop passing a GO sent before it), R4 (an evict issued for a line
-already given up) and the rule that a snoop decision and the issue of its tracker never share a cycle.
+Both models also prove that from every state a state with no work in flight can be reached. The pipeline model
+does so on two lines only, because the liveness pass does not finish in the time limit on three. With one fix
+removed each finds its counterexample: the port rule (two writers after a GO-E overtaken by a snoop), R1 (replay
+overflow), R2 (an operation parked on a free tracker), R3 (a snoop passing a GO sent before it), R4 (an evict issued
+for a line already given up), the rule that a snoop decision and the issue of its tracker never share a cycle, R14
+(a snoop or read parked on a tracker or replay entry released by the operation ahead of it) and R15 (an operation
+deciding on a row it read on the edge of an S3 write).
 
 What the models leave out:
 
 - The message model has no CLFlush, CacheFlushed or whole-cache flush, no ordered-ID fence, poison, timeouts,
   recovery or credits. Data is one "latest" bit per line, so partial merges are not covered. Victims are chosen
   freely.
-- The pipeline model has one bank with two lines in two sets of one way, one read and one write tracker (DirtyEvict
-  only), two replay entries, one snoop tracker, one H2D Rsp per cycle, SnpInv only and no GO-Err. It has no data
-  array, bank queue or return network, and reads and a maintenance evict are its only operations.
+- The pipeline model has one bank with three lines in one set of two ways and a one-bit pseudo-LRU, one read and one
+  write tracker (DirtyEvict only), two replay entries, one snoop tracker and one H2D Rsp in flight. Reads and
+  ownership writes are its only operations, and an ownership write that misses or hits S is handled as a read. The
+  read request is issued at allocation, H2D Data arrives with the GO, every GO is GO-E, and snoops are SnpInv only. It
+  has no data array, bank queue, return network, tag-half rule, CLFlush tracker or maintenance operation, and the
+  write tracker cancelled by a snoop reaches younger operations through the R2 drop flag.
 
 What the models settled:
 
@@ -442,3 +465,8 @@ What the models settled:
 - The R3 gate covers every H2D Rsp. Only GO-S, GO-E and GO-M can cause a wrong answer, because RspIHitI is correct
   after GO-I or GO-Err.
 - An M victim with no write tracker free replays.
+- Without the set-hazard stall every S3 change must reach younger operations of the set: the written row, read and
+  write trackers allocated or retired, replay entries taken or freed. Forwarding allocations alone leaves a snoop
+  parked on a tracker that its line's install has just retired (R14).
+- The operation in S0 reads the array on the edge of the S3 write. Forwarding only to S1 and S2 leaves it with the
+  old row, and an ownership write's M state and LRU update are lost to its victim choice (R15).

@@ -181,6 +181,56 @@ model-checking runs of ``make rumur``.
        stay within 16 cycles. Snoops that wait for a just-completed fill
        (``snoop_fill_1``, ``go_snoop_r3``) reach 23 cycles and more, which
        is a known issue. No formal proof of the bound yet.
+   * - R14
+     - Read tracker T of line X has GO-E and its data. The install of X
+       enters S0 in cycle c and a SnpInv of X in c+1, with no set stall.
+       The snoop hits T (busy, GO received) in S1. In c+3 the install
+       retires T in S3, but releases are not forwarded, so in c+4 the snoop
+       parks on the free T, is never woken and never answered. A read that
+       hits a replay entry freed by the operation ahead of it in S3 is lost
+       the same way.
+     - high
+     - Releases are forwarded like allocations: a retired read tracker and
+       a freed replay entry are cleared from the CAM hits of younger
+       operations of the line in S1 and S2. Nothing parks on a free tracker
+       or replay entry.
+     - ``make rumur``: ``iny_tag_pipe`` with FIX_R14 off finds the
+       parked-on-a-free-tracker counterexample. Tag unit tests
+       ``r14_snoop_behind_install`` and ``r14_read_behind_install`` put a
+       SnpInv or a read of the line from two cycles before to five after
+       its install. Assertions ``a_park_rt_live`` and
+       ``a_park_entry_valid``. A read behind the replay of its line has no
+       directed test yet.
+   * - R15
+     - An ownership write W to X (way 7, E, next pseudo-LRU victim) is in
+       S3 in cycle c and writes M and the LRU bits with a masked state
+       write and no tag write, so the tag-half rule does not hold S0. A
+       read R of Y in the same set is in S0 in cycle c and reads the old
+       row on the same edge. W has left by c+1. R evicts way 7 as a clean E
+       line without a message, and the data of W is lost.
+     - high
+     - S3 keeps its writes for one more cycle and forwards them to the
+       operation that was in S0 on the edge of the write.
+     - ``make rumur``: ``iny_tag_pipe`` with FIX_R15 off finds an
+       operation deciding on the stale row. Tag unit test
+       ``r15_own_write_victim`` puts a same-set read miss from two cycles
+       before to three after an ownership-write hit on the next victim.
+       The same test with a snoop, and around a snoop state change, is not
+       written yet.
+   * - R16
+     - Fills of ten lines of one set in bank 0 arrive one per cycle and the
+       host snoops each line at once. S0 alternates installs and snoops, so
+       it serves snoops at half rate, and the set stall lets one snoop of
+       the set through every four cycles.
+     - medium
+     - Snoops go ahead of installs, except the install of a waiting snoop's
+       own line, and an install goes after at most four snoops. The
+       interface specification states the snoop bound as a function of the
+       snoops ahead in the bank.
+     - ``snoop_burst_set_1``: ten fills of one set of bank 0 snooped at
+       their GO, with snoops of six cached lines of the set one per cycle.
+       The snoop latency report of every scenario with snoops counts the
+       snoops over the bound and those outside its arrival condition.
    * - S1
      - The host sends GO-E and then a snoop for the same line, and the link
        layer presents the snoop before the GO. No internal rule can help,

@@ -1010,6 +1010,33 @@ UQID, ``d2h_data_bogus`` 0, ``d2h_data_byte_en`` all ones and
 waiting for that data or for any pull, and the D2H Rsp and D2H Data of one
 snoop may go out in either order. A snoop never waits on a GO_WritePull.
 
+Snoop latency
+-------------
+
+The latency of a snoop runs from the cycle its H2D Req transfers to the
+first cycle its D2H Rsp is valid. Each line belongs to one of four banks,
+the XOR of the ten 2-bit fields of line address bits [19:0], and each bank
+looks up one snoop per cycle. Snoops go ahead of every other operation in
+their bank, except the install of a snoop's own line, which goes first, and
+an install that has waited while four snoops were taken, which goes next.
+
+A snoop of a line with no fill pending is answered within
+``L0 + n + floor(n / 4) + 1 + 3`` cycles, where ``L0`` is 7 cycles (two for the H2D Rsp order, the bank
+queue, four bank stages and the response stage) and ``n`` is the number
+of snoops to the same bank accepted before it and not answered when it is
+accepted. The terms are the snoops ahead of it in the bank, the installs
+they let through, the install of its own line, and at most three cycles in
+which the tag-array half of its set is being written. The bound assumes
+that D2H Rsp has a credit and that the bank's data queue is not full.
+
+The bound is at most 16 cycles when ``n`` is at most 4. Snoops to one bank
+that arrive at most one per cycle, with no more than five of them
+outstanding at once, keep every snoop under this condition. A snoop whose
+write tracker retires while the snoop is in the bank is looked up once
+more, which adds one pass of at most ``L0`` cycles. A snoop of a line
+whose fill is pending waits for the install of that line (see the table
+above) and is not covered by the bound.
+
 Bogus
 -----
 
@@ -1177,7 +1204,8 @@ They are stated here because they set how full queues behave at the ports.
   Operations that wait for a write tracker use at most 8 of the 16 replay
   entries of a bank. Evicts and strong writes therefore always find write
   trackers, and reads always find replay entries.
-- Snoops and installs take turns ahead of all other work in each bank.
+- Snoops go ahead of installs, and both ahead of all other work in each
+  bank, under the rules of `Snoop latency`_.
 - On D2H Data, snoop data goes ahead of pull data. While pull data waits, at
   most ``SNOOP_DATA_BOUND`` snoop-data messages are granted in a row before
   one pull-data message is granted.

@@ -1,48 +1,65 @@
--- Cycle model of one tag bank: S0 arbitration, S1..S3, trackers, replay buffer and H2D Rsp apply.
+-- Cycle model of one tag bank: one set of two ways, S0 arbitration, S1..S3 with same-set forwarding,
+-- trackers, replay buffer and H2D Rsp apply.
 
 const
   NRB: 2;                 -- replay buffer entries
-  NAP: 2;                 -- H2D Rsp accepted, not yet applied
-  LAPPLY: 2;              -- cycles from H2D Rsp accept to apply
+  NAP: 1;                 -- H2D Rsp accepted, not yet applied
+  LAPPLY: 1;              -- cycles from H2D Rsp accept to apply
   FIX_R1: true;           -- replay admission counts AXI ops in S1..S3
-  FIX_R2: true;           -- retired trackers dropped from carried CAM hits
+  FIX_R2: true;           -- retired write trackers dropped from carried CAM hits
   FIX_R3: true;           -- bounded Rsp apply, snoop waits for older Rsp
   FIX_R4: true;           -- snoop cancels an unissued evict
   FIX_R4_CYCLE: true;     -- snoop S3 blocks issue and pull commit of its tracker
+  FIX_R14: true;          -- read-tracker retire and replay-entry free forwarded
+  FIX_R15: true;          -- S3 writes held one cycle for the op read on their edge
+  LIVE: false;            -- check the liveness property (run on two lines)
 
 type
-  Line: scalarset(2);     -- one line per set
+  Line: scalarset(3);
+  Way: 0..1;
   St: enum {I, S, E, M, P};
-  Kind: enum {RD, EV, SNP, INS};
-  NewOp: enum {NNONE, NRD, NEV};
-  Issue: enum {INONE, IRT, IWT};
-  Wait: enum {WNONE, WRT, WW};
+  Kind: enum {RD, WR, SNP, INS};
+  NewOp: enum {NNONE, NRD, NWR};
+  Issue: enum {INONE, IWT};
+  Wait: enum {WNONE, WRT, WW, WENT};
   SnpSt: enum {SFREE, SWAIT, SPIPE, SPARK};
   RbIdx: 0..NRB-1;
   ApIdx: 0..NAP-1;
+
+  WayRec: record
+    tag: Line;            -- undefined while the way is I
+    st: St;
+  end;
+  Row: array[Way] of WayRec;
 
   Stage: record
     kind: Kind;
     l: Line;
     rbe: RbIdx;           -- replay entry held
-    st: St;               -- state read in S1
+    row: Row;             -- set row read in S0, then forwarded
+    plru: Way;
     mw: boolean;          -- write tracker hit in S1
     mr: boolean;          -- read tracker hit in S1
-    drop: boolean;        -- hit tracker retired in flight
+    drop: boolean;        -- hit write tracker retired in flight
+    pk: boolean;          -- older parked op of the line, found in S1
+    pke: RbIdx;
   end;
 
   RbEntry: record
+    valid: boolean;
     l: Line;
     wait: Wait;
+    went: RbIdx;          -- entry waited on, with WENT
     inflight: boolean;
+    tail: boolean;        -- youngest parked op of its line
   end;
 
   ReadTrk: record
     busy: boolean;
     l: Line;
+    w: Way;
     issued: boolean;
     go: St;               -- undefined until the GO is applied
-    data: boolean;
     ins: boolean;         -- install in the pipe
   end;
 
@@ -67,37 +84,83 @@ type
   end;
 
 var
-  st: array[Line] of St;
+  ways: Row;
+  plru: Way;              -- next victim
   s0: Stage;              -- picked in S0, empty between cycles
   s1: Stage;
   s2: Stage;
   s3: Stage;
   rb: array[RbIdx] of RbEntry;
-  rbn: 0..NRB;
   rt: ReadTrk;
   wt: WriteTrk;
   snp: Snoop;
   ap: array[ApIdx] of ApEntry;
   apn: 0..NAP;
-  rr: boolean;            -- snoop and install round robin
   rspin: boolean;         -- an H2D Rsp was accepted this cycle
   owed: array[Line] of boolean;
 
 -- HELPERS
 
-function Hazard(l: Line): boolean;
+function LineSt(l: Line): St;
 begin
-  return (!isundefined(s1.kind) & s1.l = l) | (!isundefined(s2.kind) & s2.l = l)
-         | (!isundefined(s3.kind) & s3.l = l);
+  for w: Way do
+    if ways[w].st != I then
+      if ways[w].tag = l then return ways[w].st; endif;
+    endif;
+  endfor;
+  return I;
+end;
+
+function RowSt(r: Row; l: Line): St;
+begin
+  for w: Way do
+    if r[w].st != I then
+      if r[w].tag = l then return r[w].st; endif;
+    endif;
+  endfor;
+  return I;
+end;
+
+function RowWay(r: Row; l: Line): Way;
+var k: Way;
+begin
+  k := 0;
+  for w: Way do
+    if r[w].st != I then
+      if r[w].tag = l then k := w; endif;
+    endif;
+  endfor;
+  return k;
+end;
+
+-- new-op line is don't-care when no op comes
+function FirstLine(): Line;
+begin
+  for l: Line do return l; endfor;
+end;
+
+function FreeCount(): 0..NRB;
+var n: 0..NRB;
+begin
+  n := 0;
+  for i: RbIdx do
+    if !rb[i].valid then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function NewAxi(o: Stage): boolean;
+begin
+  return !isundefined(o.kind) & (o.kind = RD | o.kind = WR) & isundefined(o.rbe);
 end;
 
 function AxiInFlight(): 0..3;
 var n: 0..3;
 begin
   n := 0;
-  if !isundefined(s1.kind) & s1.kind = RD then n := n + 1; endif;
-  if !isundefined(s2.kind) & s2.kind = RD then n := n + 1; endif;
-  if !isundefined(s3.kind) & s3.kind = RD then n := n + 1; endif;
+  if NewAxi(s1) then n := n + 1; endif;
+  if NewAxi(s2) then n := n + 1; endif;
+  if NewAxi(s3) then n := n + 1; endif;
   return n;
 end;
 
@@ -141,6 +204,16 @@ begin
   return snp.state != SFREE & snp.l = l;
 end;
 
+function HasParked(l: Line): boolean;
+begin
+  return exists i: RbIdx do rb[i].valid & rb[i].l = l end;
+end;
+
+function InstallReady(): boolean;
+begin
+  return rt.busy & !isundefined(rt.go) & !rt.ins;
+end;
+
 procedure PopAp(k: ApIdx);
 begin
   for i: ApIdx do
@@ -150,85 +223,72 @@ begin
   undefine ap[apn];
 end;
 
-procedure PopRb(k: RbIdx);
-begin
-  for i: RbIdx do
-    if i >= k & i + 1 < rbn then rb[i] := rb[i+1]; endif;
-  endfor;
-  rbn := rbn - 1;
-  undefine rb[rbn];
-  if !isundefined(s0.rbe) then if s0.rbe > k then s0.rbe := s0.rbe - 1; endif; endif;
-  if !isundefined(s1.rbe) then if s1.rbe > k then s1.rbe := s1.rbe - 1; endif; endif;
-  if !isundefined(s2.rbe) then if s2.rbe > k then s2.rbe := s2.rbe - 1; endif; endif;
-end;
-
 procedure Wake(w: Wait);
 begin
   for i: RbIdx do
-    if i < rbn then
+    if rb[i].valid then
       if rb[i].wait = w then rb[i].wait := WNONE; endif;
     endif;
   endfor;
 end;
 
--- S3 parks or replays a read, reusing its entry
-procedure Park(var o: Stage; w: Wait);
+procedure FreeRb(k: RbIdx);
 begin
-  if isundefined(o.rbe) then
-    assert rbn < NRB "replay buffer overflow";
-    rb[rbn].l := o.l;
-    rb[rbn].wait := w;
-    rb[rbn].inflight := false;
-    rbn := rbn + 1;
-  else
-    rb[o.rbe].wait := w;
-    rb[o.rbe].inflight := false;
-  endif;
-end;
-
--- wait of the youngest entry already parked on the line
-function HasParked(l: Line): boolean;
-begin
-  return exists i: RbIdx do i < rbn & rb[i].l = l end;
-end;
-
-function ParkedOn(l: Line): Wait;
-var w: Wait;
-begin
-  w := WNONE;
+  undefine rb[k];
+  rb[k].valid := false;
   for i: RbIdx do
-    if i < rbn & rb[i].l = l then w := rb[i].wait; endif;
+    if rb[i].valid then
+      if rb[i].wait = WENT then
+        if rb[i].went = k then rb[i].wait := WNONE; undefine rb[i].went; endif;
+      endif;
+    endif;
   endfor;
-  return w;
 end;
 
-function OlderOnLine(k: RbIdx): boolean;
+function FreeEntry(): RbIdx;
+var k: RbIdx;
 begin
+  k := NRB - 1;
   for i: RbIdx do
-    if i < k & rb[i].l = rb[k].l then return true; endif;
+    if !rb[NRB - 1 - i].valid then k := NRB - 1 - i; endif;
   endfor;
-  return false;
+  return k;
 end;
 
 procedure S1Read(var o: Stage);
 begin
-  o.st := st[o.l];
   o.mw := wt.busy & wt.l = o.l;
   o.mr := rt.busy & rt.l = o.l;
   o.drop := false;
+  o.pk := false;
+  undefine o.pke;
+  if o.kind != SNP & o.kind != INS & isundefined(o.rbe) then
+    for i: RbIdx do
+      if rb[i].valid & rb[i].tail & rb[i].l = o.l then
+        o.pk := true;
+        o.pke := i;
+      endif;
+    endfor;
+  endif;
 end;
 
 startstate
   for l: Line do
-    st[l] := I;
     owed[l] := false;
   endfor;
+  for w: Way do
+    undefine ways[w].tag;
+    ways[w].st := I;
+  endfor;
+  plru := 0;
   undefine s0;
   undefine s1;
   undefine s2;
   undefine s3;
-  undefine rb;
-  rbn := 0;
+  for i: RbIdx do
+    undefine rb[i];
+    rb[i].valid := false;
+  endfor;
   undefine rt;
   rt.busy := false;
   undefine wt;
@@ -237,7 +297,6 @@ startstate
   snp.state := SFREE;
   undefine ap;
   apn := 0;
-  rr := false;
   rspin := false;
 end;
 
@@ -256,9 +315,10 @@ ruleset l: Line do
   end;
 end;
 
+-- H2D Data is taken to arrive with the GO
 ruleset g: St do
   rule "GO accepted"
-    g != P & rt.busy & rt.issued & isundefined(rt.go) & !GoPending() & apn < NAP & !rspin
+    g = E & rt.busy & rt.issued & isundefined(rt.go) & !GoPending() & apn < NAP & !rspin
     & !SnoopOn(rt.l)
   ==>
     rspin := true;
@@ -281,12 +341,6 @@ rule "GO_WritePull accepted"
   apn := apn + 1;
 end;
 
-rule "H2D Data accepted"
-  rt.busy & rt.issued & !rt.data
-==>
-  rt.data := true;
-end;
-
 -- CLOCK
 
 ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
@@ -294,8 +348,8 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     (apc = NAP | apc < apn)
     -- bounded apply: an overdue Rsp must go this cycle
     & !(FIX_R3 & exists i: ApIdx do i < apn & ap[i].age = LAPPLY & i != apc end)
-    & (iss = IRT -> (rt.busy & !rt.issued))
     & (iss = IWT -> (wt.busy & !wt.issued))
+    & (nk = NNONE -> nl = FirstLine())
   ==>
   var
     o3: Stage;
@@ -306,62 +360,79 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     s3w: boolean;            -- snoop in S3 matches the write tracker
     pick: 0..4;              -- 0 none, 1 snoop, 2 install, 3 replay, 4 new op
     rbi: RbIdx;
-    freen: 0..NRB;
     ok: boolean;
     gsel: St;
+    found: St;
+    hw: Way;
+    vw: Way;
+    pw: Wait;                -- wait of an op that parks
+    wrote: boolean;          -- S3 wrote the set row
+    rtnew: boolean;          -- read tracker allocated
+    rtold: boolean;          -- read tracker retired by its install
+    wtnew: boolean;          -- write tracker allocated
+    parke: RbIdx;            -- entry a new op parked in
+    parkl: boolean;
+    freed: boolean;
+    freee: RbIdx;
+    ne: RbIdx;
   begin
     o3 := s3;
     ort := rt; owt := wt;
     wret := false; wiss := false; cancel := false;
+    wrote := false; rtnew := false; rtold := false; wtnew := false;
+    parkl := false; freed := false;
+    undefine parke; undefine freee;
     s3w := !isundefined(o3.kind) & o3.kind = SNP & o3.mw;
 
     -- S0 ARBITRATION, FROM REGISTERED STATE
+    -- Snoops go ahead of installs, except the install of the snoop's own line.
     pick := 0;
     undefine rbi;
-    ok := snp.state = SWAIT & !Hazard(snp.l) & !(FIX_R3 & OlderRsp());
-    if ok & (!rr | !(ort.busy & !isundefined(ort.go) & ort.data & !ort.ins & !Hazard(ort.l))) then
+    ok := snp.state = SWAIT & !(FIX_R3 & OlderRsp()) & !(InstallReady() & ort.l = snp.l);
+    if ok then
       pick := 1;
-    elsif ort.busy & !isundefined(ort.go) & ort.data & !ort.ins & !Hazard(ort.l) then
+    elsif InstallReady() then
       pick := 2;
     else
       for i: RbIdx do
-        if pick = 0 & i < rbn then
-          -- replays keep line order
-          if rb[i].wait = WNONE & !rb[i].inflight & !Hazard(rb[i].l) & !OlderOnLine(i) then
+        if pick = 0 & rb[i].valid then
+          if rb[i].wait = WNONE & !rb[i].inflight then
             pick := 3;
             rbi := i;
           endif;
         endif;
       endfor;
-      if pick = 0 & nk != NNONE & !Hazard(nl) then
-        freen := NRB - rbn;
-        if nk = NEV | (FIX_R1 & freen > AxiInFlight()) | (!FIX_R1 & freen > 0) then
+      if pick = 0 & nk != NNONE then
+        if (FIX_R1 & FreeCount() > AxiInFlight()) | (!FIX_R1 & FreeCount() > 0) then
           pick := 4;
         endif;
       endif;
     endif;
 
-    -- S0 ISSUE
+    -- S0 ISSUE AND ARRAY READ
+    -- The row is read on the edge that ends this cycle, before S3's write on the same edge.
     switch pick
     case 1:
       s0.kind := SNP;
       s0.l := snp.l;
       snp.state := SPIPE;
-      rr := true;
     case 2:
       s0.kind := INS;
       s0.l := ort.l;
       rt.ins := true;
-      rr := false;
     case 3:
-      s0.kind := RD;
       s0.l := rb[rbi].l;
+      s0.kind := RD;
       s0.rbe := rbi;
       rb[rbi].inflight := true;
     case 4:
-      if nk = NRD then s0.kind := RD; else s0.kind := EV; endif;
+      if nk = NRD then s0.kind := RD; else s0.kind := WR; endif;
       s0.l := nl;
     endswitch;
+    if pick != 0 then
+      s0.row := ways;
+      s0.plru := plru;
+    endif;
 
     -- H2D RSP APPLY
     if apc < apn then
@@ -383,9 +454,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     endif;
 
     -- D2H REQ ISSUE
-    if iss = IRT then
-      rt.issued := true;
-    elsif iss = IWT & !(FIX_R4_CYCLE & s3w) then
+    if iss = IWT & !(FIX_R4_CYCLE & s3w) then
       assert !owt.left "evict issued for a line already given up";
       wt.issued := true;
       wiss := true;
@@ -396,50 +465,114 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
 
     -- S3 DECISION
     if !isundefined(o3.kind) then
+      found := RowSt(o3.row, o3.l);
+      hw := RowWay(o3.row, o3.l);
       switch o3.kind
-      case RD:
-        if FIX_R2 & o3.mw & (o3.drop | wret) then
-          Park(o3, WNONE);
+      case RD, WR:
+        -- an op behind an older parked op of its line keeps its place
+        undefine pw;
+        if isundefined(o3.rbe) & o3.pk then
+          pw := WENT;
+        elsif FIX_R2 & o3.mw & (o3.drop | wret) then
+          pw := WNONE;
         elsif o3.mw then
-          Park(o3, WW);
+          pw := WW;
         elsif o3.mr then
-          Park(o3, WRT);
+          pw := WRT;
         else
-          -- a new op parks behind ops parked on its line
-          if isundefined(o3.rbe) & HasParked(o3.l) then
-            Park(o3, ParkedOn(o3.l));
-          elsif o3.st = I & ort.busy then
-            Park(o3, WRT);
+          assert found != P "fill pending without a tracker";
+          if found != I then
+            -- hit
+            plru := 1 - hw;
+            if o3.kind = WR & (found = E | found = M) then
+              assert ways[hw].st = found "hit state is stale";
+              ways[hw].st := M;
+              owed[o3.l] := true;
+            endif;
+            wrote := true;
+          elsif ort.busy then
+            pw := WRT;
           else
-            assert o3.st != P "fill pending without a tracker";
-            if o3.st = I then
+            -- miss: first invalid way, else the pseudo-LRU way
+            if o3.row[0].st = I then
+              vw := 0;
+            elsif o3.row[1].st = I then
+              vw := 1;
+            elsif o3.row[o3.plru].st != P then
+              vw := o3.plru;
+            else
+              vw := 1 - o3.plru;
+            endif;
+            assert o3.row[vw].st != P "no victim without a busy read tracker";
+            if o3.row[vw].st = M & owt.busy then
+              pw := WW;
+            else
+              assert ways[vw].st = o3.row[vw].st "victim state is stale";
+              if o3.row[vw].st = M then
+                wt.busy := true;
+                wt.l := o3.row[vw].tag;
+                wt.issued := false;
+                wt.left := false;
+                wtnew := true;
+              endif;
+              ways[vw].tag := o3.l;
+              ways[vw].st := P;
+              plru := 1 - vw;
+              wrote := true;
               rt.busy := true;
               rt.l := o3.l;
-              rt.issued := false;
+              rt.w := vw;
+              -- the read request goes out at once, the evict when the scheduler takes it
+              rt.issued := true;
               undefine rt.go;
-              rt.data := false;
               rt.ins := false;
-              st[o3.l] := P;
+              rtnew := true;
             endif;
-            if !isundefined(o3.rbe) then PopRb(o3.rbe); endif;
           endif;
         endif;
-      case EV:
-        if o3.st = M & !o3.mw & !o3.mr & !owt.busy then
-          wt.busy := true;
-          wt.l := o3.l;
-          wt.issued := false;
-          wt.left := false;
-          st[o3.l] := I;
-        elsif (o3.st = E | o3.st = S) & !o3.mw & !o3.mr then
-          st[o3.l] := I;
+
+        if isundefined(pw) then
+          assert !(isundefined(o3.rbe) & HasParked(o3.l)) "op passed an older op of its line";
+          if !isundefined(o3.rbe) then
+            freed := true;
+            freee := o3.rbe;
+            FreeRb(o3.rbe);
+          endif;
+        else
+          assert pw != WRT | rt.busy "parked on a free read tracker";
+          assert pw != WW | wt.busy "parked on a free write tracker";
+          if isundefined(o3.rbe) then
+            assert pw = WENT | !HasParked(o3.l) "op passed an older op of its line";
+            ne := FreeEntry();
+            assert !rb[ne].valid "replay buffer overflow";
+            rb[ne].valid := true;
+            rb[ne].l := o3.l;
+            rb[ne].inflight := false;
+            rb[ne].wait := pw;
+            rb[ne].tail := true;
+            if pw = WENT then
+              assert rb[o3.pke].valid "parked behind a free replay entry";
+              rb[ne].went := o3.pke;
+              rb[o3.pke].tail := false;
+            endif;
+            parkl := true;
+            parke := ne;
+          else
+            rb[o3.rbe].inflight := false;
+            rb[o3.rbe].wait := pw;
+          endif;
         endif;
       case INS:
         gsel := ort.go;
-        st[o3.l] := gsel;
+        if gsel = I then
+          undefine ways[ort.w].tag;
+        endif;
+        ways[ort.w].st := gsel;
+        wrote := true;
         if gsel = M then owed[o3.l] := true; endif;
         undefine rt;
         rt.busy := false;
+        rtold := true;
         Wake(WRT);
         if snp.state = SPARK then snp.state := SWAIT; endif;
       case SNP:
@@ -459,15 +592,21 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
             wt.left := true;
           endif;
           snp.state := SFREE;
-        elsif o3.mr & !isundefined(ort.go) then
+        elsif o3.mr & (!ort.busy | !isundefined(ort.go)) then
+          assert ort.busy "snoop parked on a free read tracker";
           snp.state := SPARK;
         else
           assert !snp.mustsee "snoop passed a GO sent before it";
-          if o3.st = M then
+          if found = M then
             assert owed[o3.l] "dirty data sent twice";
             owed[o3.l] := false;
           endif;
-          if o3.st != P then st[o3.l] := I; endif;
+          if found != P & found != I then
+            assert ways[hw].st = found "snoop state is stale";
+            undefine ways[hw].tag;
+            ways[hw].st := I;
+            wrote := true;
+          endif;
           snp.state := SFREE;
         endif;
         if snp.state = SFREE then undefine snp; snp.state := SFREE; endif;
@@ -483,6 +622,41 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
       if FIX_R2 then
         if !isundefined(s1.kind) & s1.mw then s1.drop := true; endif;
         if !isundefined(s2.kind) & s2.mw then s2.drop := true; endif;
+      endif;
+    endif;
+
+    -- FORWARDING
+    -- Younger ops of the set take the row S3 wrote. The op read on this edge takes it from the held copy.
+    if wrote then
+      if !isundefined(s2.kind) then s2.row := ways; s2.plru := plru; endif;
+      if !isundefined(s1.kind) then s1.row := ways; s1.plru := plru; endif;
+      if FIX_R15 & pick != 0 then s0.row := ways; s0.plru := plru; endif;
+    endif;
+    -- Ops in S1 and S2 looked their trackers up before this decision. The op in S0 looks them up next cycle.
+    if !isundefined(o3.kind) then
+      if rtnew then
+        if !isundefined(s2.kind) & s2.l = rt.l then s2.mr := true; endif;
+        if !isundefined(s1.kind) & s1.l = rt.l then s1.mr := true; endif;
+      endif;
+      if rtold & FIX_R14 then
+        if !isundefined(s2.kind) & s2.l = o3.l then s2.mr := false; endif;
+        if !isundefined(s1.kind) & s1.l = o3.l then s1.mr := false; endif;
+      endif;
+      if wtnew then
+        if !isundefined(s2.kind) & s2.l = wt.l then s2.mw := true; s2.drop := false; endif;
+        if !isundefined(s1.kind) & s1.l = wt.l then s1.mw := true; s1.drop := false; endif;
+      endif;
+      if parkl then
+        if NewAxi(s2) & s2.l = o3.l then s2.pk := true; s2.pke := parke; endif;
+        if NewAxi(s1) & s1.l = o3.l then s1.pk := true; s1.pke := parke; endif;
+      endif;
+      if freed & FIX_R14 then
+        if NewAxi(s2) & s2.pk then
+          if s2.pke = freee then s2.pk := false; undefine s2.pke; endif;
+        endif;
+        if NewAxi(s1) & s1.pk then
+          if s1.pke = freee then s1.pk := false; undefine s1.pke; endif;
+        endif;
       endif;
     endif;
 
@@ -505,22 +679,29 @@ end;
 
 -- PROPERTIES
 
-invariant "parked on a busy tracker"
+invariant "parked on a busy tracker or entry"
   (forall i: RbIdx do
-     i < rbn -> ((rb[i].wait = WRT -> rt.busy) & (rb[i].wait = WW -> wt.busy))
+     rb[i].valid -> ((rb[i].wait = WRT -> rt.busy) & (rb[i].wait = WW -> wt.busy)
+                     & (rb[i].wait = WENT -> rb[rb[i].went].valid))
    end)
   & (snp.state = SPARK -> rt.busy);
 
 invariant "dirty data not lost"
   forall l: Line do
-    owed[l] -> (st[l] = M | (wt.busy & wt.l = l & !wt.left))
+    owed[l] -> (LineSt(l) = M | (wt.busy & wt.l = l & !wt.left))
   end;
 
 invariant "modified line owes data"
   forall l: Line do
-    st[l] = M -> owed[l]
+    LineSt(l) = M -> owed[l]
+  end;
+
+invariant "one way per line"
+  forall l: Line do
+    !(ways[0].st != I & ways[1].st != I & ways[0].tag = l & ways[1].tag = l)
   end;
 
 liveness "quiescent"
-  isundefined(s1.kind) & isundefined(s2.kind) & isundefined(s3.kind) & rbn = 0
+  !LIVE | isundefined(s1.kind) & isundefined(s2.kind) & isundefined(s3.kind)
+  & (forall i: RbIdx do !rb[i].valid end)
   & !rt.busy & !wt.busy & snp.state = SFREE & apn = 0;

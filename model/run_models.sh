@@ -66,10 +66,20 @@ check() {
 check iny_dcoh model/iny_dcoh.m clean
 check iny_tag_pipe model/iny_tag_pipe.m clean
 
+# The liveness pass does not finish on three lines, so it runs on two, where no line is ever evicted.
+sed 's/^  LIVE: false;/  LIVE: true;/; s/^  Line: scalarset(3);/  Line: scalarset(2);/' model/iny_tag_pipe.m \
+  >"$out/iny_tag_pipe_live.m"
+if ! grep -q '^  LIVE: true;' "$out/iny_tag_pipe_live.m" || ! grep -q '^  Line: scalarset(2);' "$out/iny_tag_pipe_live.m"; then
+  echo "FAIL: LIVE or Line not found in model/iny_tag_pipe.m"
+  status=1
+else
+  check iny_tag_pipe_live "$out/iny_tag_pipe_live.m" clean
+fi
+
 # ONE FIX OFF AT A TIME
 sed 's/^  PORT_RULE: true;/  PORT_RULE: false;/' model/iny_dcoh.m >"$out/iny_dcoh_no_port_rule.m"
 check iny_dcoh_no_port_rule "$out/iny_dcoh_no_port_rule.m" violation
-for fix in FIX_R1 FIX_R2 FIX_R3 FIX_R4 FIX_R4_CYCLE; do
+for fix in FIX_R1 FIX_R2 FIX_R3 FIX_R4 FIX_R4_CYCLE FIX_R14 FIX_R15; do
   sed "s/^  $fix: true;/  $fix: false;/" model/iny_tag_pipe.m >"$out/iny_tag_pipe_no_$fix.m"
   if cmp -s model/iny_tag_pipe.m "$out/iny_tag_pipe_no_$fix.m"; then
     echo "FAIL: constant $fix not found in model/iny_tag_pipe.m"

@@ -131,7 +131,8 @@ drives 48 macro pins. The flow's area script, needed because the speed script di
 design, does not buffer high-fanout nets before placement.
 
 `make test` also runs the scoreboard self-test (93 cases) and the tag pipeline unit testbench (12 tests). `make rumur`
-(outside CI) runs the protocol model (1,302,399 states, 93 s) and the pipeline model (522,799 states, 71 s) clean.
+(outside CI) runs the protocol model (1,302,399 states, 186 s on a loaded machine) and the pipeline model (1,115,305
+states, 182 s, and 53,831 states, 10 s for its liveness pass on two lines) clean.
 
 ### Mutants
 
