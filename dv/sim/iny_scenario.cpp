@@ -9,6 +9,7 @@
 #include "iny_directed.h"
 #include "iny_err_directed.h"
 #include "iny_mutant_directed.h"
+#include "iny_tag_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -613,6 +614,12 @@ const std::vector<Scenario> &scenarios() {
        setup_directed_only, directed(body_link_down_slverr)},
       {"rmw_snoop_latency", "snoop latency beside partial ownership writes to M lines", 0, 0.0, nullptr,
        setup_directed_only, directed(body_rmw_snoop_latency)},
+      {"snoop_burst_set", "fills of one set snooped at their GO, with snoops of cached lines of the set", 0, 0.0,
+       nullptr, setup_directed_only, directed(body_snoop_burst_set)},
+      {"set_stream", "four ports at full rate on 24 lines of one set, with snoops", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_set_stream)},
+      {"set_hit_stream", "reads that hit 16 lines of one set from four ports", 0, 0.0, nullptr,
+       setup_directed_only, directed(body_set_hit_stream)},
       {"timeout_rd_any", "RdAny whose GO never comes", 0, 0.0, nullptr,
        setup_err_only, directed(body_timeout_rd_any)},
       {"timeout_rd_shared", "RdShared whose GO never comes", 0, 0.0, nullptr,
@@ -754,6 +761,12 @@ void report_snoops(const Bench &b) {
            s.snoop_lat_clear.size(), clear_max, clear_max <= 16 ? "PASS" : "MISS", throttled);
   printf("snoop latency, all snoops: %zu snoops, 99.9th percentile %u cycles (limit 64: %s%s)\n", all.size(), p999,
          p999 <= 64 ? "PASS" : "MISS", throttled);
+  if (!s.snoop_lat_clear.empty())
+    printf("snoop latency bound, no fill pending: minimum %u cycles, %llu over the bound of the specification, %llu "
+           "outside its arrival condition (%llu of them over 16 cycles)\n",
+           s.snoop_lat_min, static_cast<unsigned long long>(s.snoop_over_bound),
+           static_cast<unsigned long long>(s.snoop_outside_arrival),
+           static_cast<unsigned long long>(s.snoop_outside_over_16));
 }
 
 }  // namespace

@@ -66,8 +66,10 @@ module iny_tag_arb
   logic snoop_room;
   logic write_room;
 
-  logic prefer_snoop;
   logic install_ok;
+  logic install_due;
+  logic install_starved;
+  snoop_run_t snoops_passed;
   logic install_first;
   logic snoop_ok;
   logic replay_snoop_ok;
@@ -167,8 +169,11 @@ module iny_tag_arb
   end
 
   // CHOICE
-  // Snoops, woken snoops first, and installs alternate ahead of everything else.
-  assign take_snoop_slot = snoop_slot_ok && (prefer_snoop || !install_ok);
+  // Snoops, woken snoops first, go ahead of installs, and both ahead of everything else. An install goes first when
+  // a new snoop waits for its line, or when it has let InstallSnoopMax snoops pass.
+  assign install_starved = (snoops_passed == snoop_run_t'(InstallSnoopMax));
+  assign install_due = install_ok && ((install_first && !replay_snoop_ok) || install_starved);
+  assign take_snoop_slot = snoop_slot_ok && !install_due;
   assign take_replay_snoop = take_snoop_slot && replay_snoop_ok;
   assign take_snoop = take_snoop_slot && !replay_snoop_ok;
   assign take_install = install_ok && !take_snoop_slot;
@@ -177,11 +182,14 @@ module iny_tag_arb
   assign take_maint = !take_snoop_slot && !take_install && !take_replay && !take_redo && maint_ok;
   assign take_port = !take_snoop_slot && !take_install && !take_replay && !take_redo && !take_maint && (port_ok != '0);
 
+  // INSTALL STARVATION COUNT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prefer_snoop <= 1'b1;
-    end else if (take_snoop_slot || take_install) begin
-      prefer_snoop <= take_install;
+      snoops_passed <= '0;
+    end else if (take_install || !install_valid) begin
+      snoops_passed <= '0;
+    end else if (take_snoop_slot && !install_starved) begin
+      snoops_passed <= snoops_passed + 1'b1;
     end
   end
 

@@ -7,6 +7,8 @@ package iny_tag_pkg;
   localparam int unsigned EntryCountW = $clog2(ReplayDepth + 1);
   localparam int unsigned CreditW = $clog2(DataQueueDepth + 1);
   localparam int unsigned SnoopParkReserve = 2;  // replay entries only snoops may take
+  localparam int unsigned InstallSnoopMax = 4;  // snoops a waiting install lets pass
+  localparam int unsigned SnoopRunW = $clog2(InstallSnoopMax + 1);
   localparam int unsigned StateW = 3;
   localparam int unsigned StateWordW = 64;
   localparam int unsigned PlruLsb = NumWays * StateW;
@@ -17,6 +19,7 @@ package iny_tag_pkg;
   typedef logic [EntryW-1:0] entry_t;
   typedef logic [EntryCountW-1:0] entry_count_t;
   typedef logic [CreditW-1:0] credit_t;
+  typedef logic [SnoopRunW-1:0] snoop_run_t;
   typedef logic [StateWordW-1:0] state_word_t;
   typedef logic [TagRowW-1:0] tag_row_t;
   typedef logic [NumWays-1:0] way_vec_t;
