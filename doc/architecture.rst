@@ -215,9 +215,9 @@ Same-set forwarding
   S3 also forwards every tracker and replay change to younger operations of the same line in S1 and S2: a write
   tracker allocated, a read tracker retired by its install, a replay entry taken by a parking operation and a
   replay entry freed. The S2 and S3 CAM hits are corrected with them, as they already are for write trackers that
-  retire on their own, cancelled by a snoop included. A read tracker allocated in the window is seen through the P
-  state of its way, so an AXI operation waits for the bank's next install and a snoop answers RspIHitI, as for any
-  fill without a GO. A CLFlush tracker allocated in the window sends the AXI operation to replay. The data a snoop
+  retire on their own, cancelled by a snoop included. A read or CLFlush tracker allocated in the window has no index
+  at S2, so an AXI operation of its line replays and finds it in the CAM, and a snoop answers from the forwarded
+  state, RspIHitI for a fill without a GO. The data a snoop
   takes from a write tracker is read from the tracker's live flags in S3. An operation in S0 looks its trackers up
   one cycle later and needs none of this. No operation parks on a free tracker or replay entry, and operations of
   one line keep the order in which they entered S1.

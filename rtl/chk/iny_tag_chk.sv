@@ -25,11 +25,10 @@ module iny_tag_chk
     input set_t s1_set,
     input set_t s2_set,
     input set_t s3_set,
+    input logic s1_maint,
+    input logic s2_maint,
     input logic s3_takes_credit,
     input logic dop_valid,
-    input logic state_read,
-    input set_t state_read_set,
-    input logic state_write,
     input logic tag_read_even,
     input logic tag_write_even,
     input logic tag_read_odd,
@@ -71,6 +70,15 @@ module iny_tag_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           replay_alloc,
     input entry_count_t                   free_count,
+    input logic         [ReplayDepth-1:0] replay_valid,
+    input parked_op_t                     replay_parked    [ReplayDepth],
+    input logic                           replay_free,
+    input entry_t                         replay_free_entry,
+    input logic                           s3_new_port,
+    input logic                           s3_inactive,
+    input line_addr_t                     s3_line,
+    input logic                           rt_retire_valid,
+    input rd_trk_t                        rt_retire_idx,
     input logic         [ReplayDepth-1:0] cam_match,
     input logic         [ReplayDepth-1:0] snoop_eligible,
     input logic                           axi_replay_take,
@@ -102,20 +110,17 @@ module iny_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n) maint_op_ready |-> maint_op_valid);
 
   // SET HAZARD
-  a_set_hazard_12 :
-  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s2_valid) |-> (s1_set != s2_set));
+  // Only maintenance ops still wait for their set to leave S1 to S3, so nothing older of the set is in flight.
+  a_maint_hazard_12 :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s1_maint && s2_valid) |-> (s1_set != s2_set));
 
-  a_set_hazard_13 :
-  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s3_valid) |-> (s1_set != s3_set));
+  a_maint_hazard_13 :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s1_maint && s3_valid) |-> (s1_set != s3_set));
 
-  a_set_hazard_23 :
-  assert property (@(posedge clk) disable iff (!rst_n) (s2_valid && s3_valid) |-> (s2_set != s3_set));
+  a_maint_hazard_23 :
+  assert property (@(posedge clk) disable iff (!rst_n) (s2_valid && s2_maint && s3_valid) |-> (s2_set != s3_set));
 
   // ARRAY PORTS
-  // The state word read in S0 must never be the one S3 writes in the same cycle.
-  a_state_read_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_read && state_write) |-> (state_read_set != s3_set));
-
   a_tag_port_even :
   assert property (@(posedge clk) disable iff (!rst_n) !(tag_read_even && tag_write_even));
 
@@ -160,9 +165,30 @@ module iny_tag_chk
     end
   end
 
+  // A tracker allocated by S3 after it retired is a new match, forwarded to the op in S1 or S2.
+  logic [NumWrTrk-1:0] wt_alloc_vec;
+  logic [NumWrTrk-1:0] wt_alloc_s2;
+  logic [NumWrTrk-1:0] wt_alloc_s3;
+
+  always_comb begin
+    wt_alloc_vec = '0;
+    if (wt_alloc_valid) wt_alloc_vec[wt_alloc_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wt_alloc_s2 <= '0;
+      wt_alloc_s3 <= '0;
+    end else begin
+      wt_alloc_s2 <= wt_alloc_vec;
+      wt_alloc_s3 <= wt_alloc_s2 | wt_alloc_vec;
+    end
+  end
+
   a_wt_match_not_retired :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s3_valid && s3_wt_match) |-> !(wt_retired_s3[s3_wt_idx] || wt_retiring[s3_wt_idx]));
+      (s3_valid && s3_wt_match && !wt_alloc_s3[s3_wt_idx]) |->
+      !(wt_retired_s3[s3_wt_idx] || wt_retiring[s3_wt_idx]));
 
   a_clf_match_not_retired :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,6 +245,48 @@ module iny_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (leave == LEAVE_PARK && leave_wait == WAIT_CLF) |-> !clf_orphaned[clf_trk_t'(leave_wait_idx)]);
 
+  // Read trackers retired by an install while the op was in S1 or S2, kept apart from the bank's own copy.
+  logic [RdTrkPerBank-1:0] rt_retire_vec;
+  logic [RdTrkPerBank-1:0] rt_retired_s2;
+  logic [RdTrkPerBank-1:0] rt_retired_s3;
+
+  always_comb begin
+    rt_retire_vec = '0;
+    if (rt_retire_valid) rt_retire_vec[rt_retire_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_retired_s2 <= '0;
+      rt_retired_s3 <= '0;
+    end else begin
+      rt_retired_s2 <= rt_retire_vec;
+      rt_retired_s3 <= rt_retired_s2 | rt_retire_vec;
+    end
+  end
+
+  // A tracker that retired in the window is free even while its busy flag waits for the fill read.
+  a_park_rt_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_RT) |-> !rt_retired_s3[rd_trk_t'(leave_wait_idx)]);
+
+  a_park_entry_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave == LEAVE_PARK && leave_wait == WAIT_ENTRY) |-> replay_valid[entry_t'(leave_wait_idx)] &&
+      !(replay_free && replay_free_entry == entry_t'(leave_wait_idx)));
+
+  // LINE ORDER
+  // A new AXI op that finishes in S3 has no older AXI op of its line waiting in the replay buffer.
+  logic [ReplayDepth-1:0] older_axi_parked;
+
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_older
+    assign older_axi_parked[e] = replay_valid[e] && !replay_parked[e].snoop && (replay_parked[e].line == s3_line);
+  end
+
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3_new_port && link_active && !s3_inactive && leave == LEAVE_DONE) |-> (older_axi_parked == '0));
+
   // Woken snoops are picked ahead of woken AXI ops.
   a_snoop_replay_first :
   assert property (@(posedge clk) disable iff (!rst_n) axi_replay_take |-> (snoop_eligible == '0));
@@ -259,11 +327,10 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .s1_set(s1_op.set),
     .s2_set(s2_op.set),
     .s3_set(s3_op.set),
+    .s1_maint(s1_op.src == iny_tag_pkg::SRC_MAINT),
+    .s2_maint(s2_op.src == iny_tag_pkg::SRC_MAINT),
     .s3_takes_credit(u_arb.s3_takes_credit),
     .dop_valid(dop_valid),
-    .state_read(s0_valid),
-    .state_read_set(s0_op.set),
-    .state_write(state_write),
     .tag_read_even(g_tag_half[0].read),
     .tag_write_even(g_tag_half[0].write),
     .tag_read_odd(g_tag_half[1].read),
@@ -296,6 +363,15 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .leave_wait_idx(leave_wait_idx),
     .replay_alloc(u_replay.alloc),
     .free_count(free_count),
+    .replay_valid(u_replay.valid),
+    .replay_parked(u_replay.parked),
+    .replay_free(replay_free),
+    .replay_free_entry(s3_op.entry),
+    .s3_new_port(s3_valid && s3_op.src == iny_tag_pkg::SRC_PORT && !s3_op.replay),
+    .s3_inactive(s3_op.inactive),
+    .s3_line(s3_op.line),
+    .rt_retire_valid(rt_retire_valid),
+    .rt_retire_idx(rt_retire_idx),
     .cam_match(u_replay.cam_match),
     .snoop_eligible(u_replay.snoop_eligible),
     .axi_replay_take(u_arb.take_replay),

@@ -133,20 +133,17 @@ module iny_tag_arb
   assign credit_snoop = credits != '0;
 
   // CANDIDATES
-  assign install_ok = install_valid && !set_busy(set_of(install.line)) && credit_main;
+  // Ops of a set in S1 to S3 no longer hold S0. S1 and S2 take the rows and tracker changes of older ops.
+  assign install_ok = install_valid && credit_main;
   // A snoop lets the install of its own line go first. Taken ahead of it, the snoop would only park on the
   // install and pay an install pass and a replay pass on top.
   assign install_first = install_valid && (install.line == snoop.line);
-  assign snoop_ok = snoop_valid && !install_first && !set_busy(
-      set_of(snoop.line)
-  ) && !tag_half_busy(
-      snoop.line[BankW]
-  ) && credit_snoop && snoop_room;
+  assign snoop_ok = snoop_valid && !install_first && !tag_half_busy(snoop.line[BankW]) && credit_snoop && snoop_room;
   // The replay unit has already checked the hazard, the tag half and the credit of its pick.
   assign replay_snoop_ok = pick_valid && pick_snoop;
   assign snoop_slot_ok = replay_snoop_ok || snoop_ok;
 
-  // Sweep sets that still hold M lines go before new maintenance ops.
+  // Sweep sets that still hold M lines go before new maintenance ops. Maintenance ops keep the set-hazard stall.
   assign redo_ok = sweep_redo_valid && !set_busy(sweep_redo_set) && !tag_half_busy(sweep_redo_set[0]);
 
   // Flush ops may push a victim, so they need what a port op needs. Every maintenance op reads the tags.
@@ -157,12 +154,10 @@ module iny_tag_arb
   ) && (maint.kind == MOP_INVALIDATE ? sweep_room : credit_main);
 
   for (genvar p = 0; p < NumOpLanes; p++) begin : g_port_ok
-    set_t port_set;
-    assign port_set = set_of(port_op[p].line);
-    assign port_ok[p] = port_valid[p] && !set_busy(
-        port_set
-    ) && !tag_half_busy(
-        port_set[0]
+    logic port_parity;
+    assign port_parity = port_op[p].line[BankW];
+    assign port_ok[p] = port_valid[p] && !tag_half_busy(
+        port_parity
     ) && credit_main && axi_room && !flush_hold && (write_room || !uncached_write(
         port_op[p].kind, alloc_enable
     ));

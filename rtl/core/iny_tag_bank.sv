@@ -121,6 +121,9 @@ module iny_tag_bank
 
   // S3 lookup results
   lookup_t s3;
+  logic replay_park;
+  entry_t replay_park_entry;
+  logic replay_free;
   logic s3_tag_may_write;
 
   // S0 ARBITRATION
@@ -268,9 +271,68 @@ module iny_tag_bank
   assign clf_lookup_valid = s1_searches;
   assign clf_lookup_line = s1_op.line;
 
+  // SAME-SET FORWARDING
+  // Ops of one set run one cycle apart, so the rows read in S0 miss the writes of older ops still in the pipe.
+  // The op in S1 takes the row held from last cycle's S3 and then this cycle's S3 write. The op in S2 takes this
+  // cycle's S3 write. The held state row is the whole word, because a state read on the edge of a write to the
+  // same word returns undefined data.
+  logic s3_row_write;
+  logic held_valid;
+  set_t held_set;
+  logic held_tag_write;
+  tag_row_t held_tag_row;
+  logic held_state_write;
+  state_word_t held_state_word;
+  state_word_t s3_state_word;
+  tag_row_t s1_tag_row;
+  state_word_t s1_state_fwd;
+  tag_row_t s2_tag_fwd;
+  state_word_t s2_state_fwd;
+
+  assign s3_row_write = state_write || tag_write;
+
   always_ff @(posedge clk) begin
-    s2_tag_row <= s1_op.set[0] ? tag_rdata[1] : tag_rdata[0];
-    s2_state_word <= s1_state_word;
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= s3_row_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_set         <= s3_op.set;
+    held_tag_write   <= tag_write;
+    held_tag_row     <= tag_wdata;
+    held_state_write <= state_write;
+    held_state_word  <= (s3_state_word & ~state_mask) | (state_data & state_mask);
+  end
+
+  always_comb begin
+    s1_tag_row   = s1_op.set[0] ? tag_rdata[1] : tag_rdata[0];
+    s1_state_fwd = s1_state_word;
+    if (held_valid && held_set == s1_op.set) begin
+      if (held_tag_write) s1_tag_row = held_tag_row;
+      if (held_state_write) s1_state_fwd = held_state_word;
+    end
+    if (s3_row_write && s3_op.set == s1_op.set) begin
+      if (tag_write) s1_tag_row = tag_wdata;
+      if (state_write) s1_state_fwd = (s1_state_fwd & ~state_mask) | (state_data & state_mask);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_tag_row <= s1_tag_row;
+    s2_state_word <= s1_state_fwd;
+    s3_state_word <= s2_state_fwd;
+  end
+
+  always_comb begin
+    s2_tag_fwd   = s2_tag_row;
+    s2_state_fwd = s2_state_word;
+    if (s3_row_write && s3_op.set == s2_op.set) begin
+      if (tag_write) s2_tag_fwd = tag_wdata;
+      if (state_write) s2_state_fwd = (s2_state_fwd & ~state_mask) | (state_data & state_mask);
+    end
   end
 
   // S2 COMPARE AND TRACKER REQUESTS
@@ -281,8 +343,8 @@ module iny_tag_bank
       .rst_n            (rst_n),
       .s2_valid         (s2_valid),
       .s2_op            (s2_op),
-      .s2_tag_row       (s2_tag_row),
-      .s2_state_word    (s2_state_word),
+      .s2_tag_row       (s2_tag_fwd),
+      .s2_state_word    (s2_state_fwd),
       .s2_tail_valid    (s2_tail_valid),
       .s2_tail_entry    (s2_tail_entry),
       .rt_match_valid   (rt_match_valid),
@@ -293,6 +355,20 @@ module iny_tag_bank
       .clf_match_valid  (clf_match_valid),
       .clf_match_idx    (clf_match_idx),
       .clf_retiring     (clf_retiring),
+      .rt_retire_valid  (rt_retire_valid),
+      .rt_retire_idx    (rt_retire_idx),
+      .rt_alloc_valid   (rt_alloc_valid),
+      .rt_alloc_line    (rt_alloc.line),
+      .wt_alloc_valid   (wt_alloc_valid),
+      .wt_alloc_line    (wt_alloc.line),
+      .wt_alloc_idx     (wt_alloc_idx),
+      .clf_alloc_valid  (clf_alloc_valid),
+      .clf_alloc_line   (s3_op.line),
+      .park_valid       (replay_park),
+      .park_line        (s3_op.line),
+      .park_entry       (replay_park_entry),
+      .free_valid       (replay_free),
+      .free_entry       (s3_op.entry),
       .wt_alloc_req     (wt_alloc_req),
       .wt_alloc_req_weak(wt_alloc_req_weak),
       .clf_req          (clf_req),
@@ -355,6 +431,7 @@ module iny_tag_bank
       .clf_idx           (s3.clf_idx),
       .clf_dropped       (clf_dropped_live),
       .clf_orphaned      (clf_orphaned[s3.clf_idx]),
+      .trk_fresh         (s3.trk_fresh),
       .tail_valid        (s3.tail_valid),
       .tail_entry        (s3.tail_entry),
       .keep_ways         (sweep_keep_ways),
@@ -406,14 +483,6 @@ module iny_tag_bank
 
   // REPLAY BUFFER
 
-  logic [2:0] stage_valid;
-  set_t stage_set[3];
-
-  assign stage_valid  = {s3_valid, s2_valid, s1_valid};
-  assign stage_set[0] = s1_op.set;
-  assign stage_set[1] = s2_op.set;
-  assign stage_set[2] = s3_op.set;
-
   // Registered to keep the 64-input AND out of the wake path. A wait that misses a free tracker
   // for one cycle wakes a cycle later.
   always_ff @(posedge clk) begin
@@ -427,8 +496,6 @@ module iny_tag_bank
   iny_tag_replay u_replay (
       .clk            (clk),
       .rst_n          (rst_n),
-      .stage_valid    (stage_valid),
-      .stage_set      (stage_set),
       .tag_block      (tag_block),
       .tag_block_half (tag_block_half),
       .credit_main    (credit_main),
@@ -459,7 +526,10 @@ module iny_tag_bank
       .clf_orphaned   (clf_orphaned),
       .clf_all_busy   (clf_busy == '1),
       .free_count     (free_count),
-      .wt_wait_count  (wt_wait_count)
+      .wt_wait_count  (wt_wait_count),
+      .park_tail      (replay_park),
+      .park_entry     (replay_park_entry),
+      .free_event     (replay_free)
   );
 
   // RECOVERY SWEEP

@@ -43,6 +43,7 @@ module iny_tag_decide
     input clf_trk_t clf_idx,
     input logic     clf_dropped,
     input logic     clf_orphaned,
+    input logic     trk_fresh,          // tracker of the line taken since S1, not in the match
     input logic     tail_valid,         // older parked op of the line
     input entry_t   tail_entry,
     input way_vec_t keep_ways,          // recovery sweep: M ways left for the next pass
@@ -238,7 +239,7 @@ module iny_tag_decide
             leave_wait = WAIT_RT;
             leave_wait_idx = wait_idx_t'(rt_idx);
 
-          end else if (wt_dropped || clf_dropped) begin
+          end else if (wt_dropped || clf_dropped || trk_fresh) begin
             leave = LEAVE_PARK;
             leave_wait = WAIT_NONE;
 

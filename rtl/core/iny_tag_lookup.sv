@@ -28,6 +28,22 @@ module iny_tag_lookup
     input clf_trk_t                 clf_match_idx,
     input logic     [NumClfTrk-1:0] clf_retiring,
 
+    // S3 changes forwarded to the op in S2
+    input logic       rt_retire_valid,
+    input rd_trk_t    rt_retire_idx,
+    input logic       rt_alloc_valid,
+    input line_addr_t rt_alloc_line,
+    input logic       wt_alloc_valid,
+    input line_addr_t wt_alloc_line,
+    input wr_trk_t    wt_alloc_idx,
+    input logic       clf_alloc_valid,
+    input line_addr_t clf_alloc_line,
+    input logic       park_valid,       // new AXI op takes a replay entry
+    input line_addr_t park_line,
+    input entry_t     park_entry,
+    input logic       free_valid,       // replayed op leaves its entry
+    input entry_t     free_entry,
+
     // tracker requests for S3
     output logic wt_alloc_req,
     output logic wt_alloc_req_weak,
@@ -128,6 +144,101 @@ module iny_tag_lookup
   assign clf_match = clf_match_valid && !clf_retired_since_s1[clf_match_idx];
   assign clf_dropped = clf_match_valid && clf_retired_since_s1[clf_match_idx];
 
+  // S3 CHANGES SINCE THE S1 LOOKUP
+  // The lookups of the op in S2 ran in its S1 cycle and miss what S3 did then and does now, so both cycles of S3
+  // changes are applied here. The newer one wins.
+  logic       rt_retire_last_valid;
+  rd_trk_t    rt_retire_last_idx;
+  logic       rt_alloc_last_valid;
+  line_addr_t rt_alloc_last_line;
+  logic       wt_alloc_last_valid;
+  line_addr_t wt_alloc_last_line;
+  wr_trk_t    wt_alloc_last_idx;
+  logic       clf_alloc_last_valid;
+  line_addr_t clf_alloc_last_line;
+  logic       park_last_valid;
+  line_addr_t park_last_line;
+  entry_t     park_last_entry;
+  logic       free_last_valid;
+  entry_t     free_last_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_retire_last_valid <= 1'b0;
+      rt_alloc_last_valid  <= 1'b0;
+      wt_alloc_last_valid  <= 1'b0;
+      clf_alloc_last_valid <= 1'b0;
+      park_last_valid      <= 1'b0;
+      free_last_valid      <= 1'b0;
+    end else begin
+      rt_retire_last_valid <= rt_retire_valid;
+      rt_alloc_last_valid  <= rt_alloc_valid;
+      wt_alloc_last_valid  <= wt_alloc_valid;
+      clf_alloc_last_valid <= clf_alloc_valid;
+      park_last_valid      <= park_valid;
+      free_last_valid      <= free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rt_retire_last_idx  <= rt_retire_idx;
+    rt_alloc_last_line  <= rt_alloc_line;
+    wt_alloc_last_line  <= wt_alloc_line;
+    wt_alloc_last_idx   <= wt_alloc_idx;
+    clf_alloc_last_line <= clf_alloc_line;
+    park_last_line      <= park_line;
+    park_last_entry     <= park_entry;
+    free_last_entry     <= free_entry;
+  end
+
+  logic rt_match_fwd;
+  logic wt_new_now;
+  logic wt_new_last;
+  logic wt_match_fwd;
+  wr_trk_t wt_idx_fwd;
+  logic clf_new;
+  logic rt_new;
+  logic new_axi;
+  logic tail_new_now;
+  logic tail_new_last;
+  logic tail_valid_fwd;
+  entry_t tail_entry_fwd;
+
+  // A retired read tracker leaves the match. One allocated in the window is found through the P state instead.
+  assign rt_match_fwd = rt_match_valid &&
+      !(rt_retire_valid && rt_retire_idx == rt_match_idx) &&
+      !(rt_retire_last_valid && rt_retire_last_idx == rt_match_idx);
+
+  assign wt_new_now = wt_alloc_valid && (wt_alloc_line == s2_op.line);
+  assign wt_new_last = wt_alloc_last_valid && (wt_alloc_last_line == s2_op.line);
+  assign wt_match_fwd = wt_new_now || wt_new_last || wt_match;
+  assign wt_idx_fwd = wt_new_now ? wt_alloc_idx : (wt_new_last ? wt_alloc_last_idx : wt_match_idx);
+
+  // Read and CLFlush trackers taken in the window have no index here, so an AXI op replays and finds them in the
+  // CAM. A read without allocation leaves no P state behind to show its tracker.
+  assign clf_new = (clf_alloc_valid && (clf_alloc_line == s2_op.line)) ||
+      (clf_alloc_last_valid && (clf_alloc_last_line == s2_op.line));
+  assign rt_new = (rt_alloc_valid && (rt_alloc_line == s2_op.line)) ||
+      (rt_alloc_last_valid && (rt_alloc_last_line == s2_op.line));
+
+  // Only new AXI ops use the replay tail.
+  assign new_axi = (s2_op.src == SRC_PORT) && !s2_op.replay;
+  assign tail_new_now = new_axi && park_valid && (park_line == s2_op.line);
+  assign tail_new_last = new_axi && park_last_valid && (park_last_line == s2_op.line);
+
+  always_comb begin
+    tail_valid_fwd = s2_tail_valid && !(free_valid && free_entry == s2_tail_entry) &&
+        !(free_last_valid && free_last_entry == s2_tail_entry);
+    tail_entry_fwd = s2_tail_entry;
+    if (tail_new_now) begin
+      tail_valid_fwd = 1'b1;
+      tail_entry_fwd = park_entry;
+    end else if (tail_new_last) begin
+      tail_valid_fwd = 1'b1;
+      tail_entry_fwd = park_last_entry;
+    end
+  end
+
   // TRACKER REQUESTS
   // A write tracker is asked for any uncached write, for a miss whose victim leaves with a message,
   // for a flush write that finds its line and for a flush sweep line that leaves. An op that then
@@ -189,16 +300,17 @@ module iny_tag_lookup
     s3.evict_state <= evict_state;
     s3.evict_line <= evict_line;
     for (int w = 0; w < NumWays; w++) s3.m_ways[w] <= (state_of(s2_state_word, way_t'(w)) == LINE_M);
-    s3.rt_match <= rt_match_valid;
+    s3.rt_match <= rt_match_fwd;
     s3.rt_idx <= rt_match_idx;
-    s3.wt_match <= wt_match;
-    s3.wt_idx <= wt_match_idx;
-    s3.wt_dropped <= wt_dropped;
-    s3.clf_match <= clf_match;
+    s3.wt_match <= wt_match_fwd;
+    s3.wt_idx <= wt_idx_fwd;
+    s3.wt_dropped <= wt_dropped && !wt_new_now && !wt_new_last;
+    s3.clf_match <= clf_match && !clf_new;
     s3.clf_idx <= clf_match_idx;
     s3.clf_dropped <= clf_dropped;
-    s3.tail_valid <= s2_tail_valid;
-    s3.tail_entry <= s2_tail_entry;
+    s3.trk_fresh <= clf_new || rt_new;
+    s3.tail_valid <= tail_valid_fwd;
+    s3.tail_entry <= tail_entry_fwd;
     s3.alloc_enable <= ctrl.alloc_enable;
   end
 

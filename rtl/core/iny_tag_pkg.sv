@@ -98,6 +98,7 @@ package iny_tag_pkg;
     logic clf_match;
     clf_trk_t clf_idx;
     logic clf_dropped;
+    logic trk_fresh;  // read or CLFlush tracker of the line taken by S3 since S1, index not known
     logic tail_valid;  // older parked op of the line
     entry_t tail_entry;
     logic alloc_enable;

@@ -7,17 +7,15 @@ module iny_tag_replay
     input logic rst_n,
 
     // S0 pick
-    input  logic     [2:0] stage_valid,        // S1, S2, S3
-    input  set_t           stage_set     [3],
-    input  logic           tag_block,          // S3 may write the tag half below
-    input  logic           tag_block_half,
-    input  logic           credit_main,
-    input  logic           credit_snoop,
-    input  logic           hold_axi,
-    output logic           pick_valid,
-    output logic           pick_snoop,         // the pick is a woken snoop
-    output bank_op_t       pick_op,
-    input  logic           pick_take,
+    input  logic     tag_block,       // S3 may write the tag half below
+    input  logic     tag_block_half,
+    input  logic     credit_main,
+    input  logic     credit_snoop,
+    input  logic     hold_axi,
+    output logic     pick_valid,
+    output logic     pick_snoop,      // the pick is a woken snoop
+    output bank_op_t pick_op,
+    input  logic     pick_take,
 
     // S1 line CAM, result for S2
     input  logic       cam_valid,
@@ -47,7 +45,12 @@ module iny_tag_replay
 
     // occupancy
     output entry_count_t free_count,
-    output entry_count_t wt_wait_count
+    output entry_count_t wt_wait_count,
+
+    // entry changes forwarded to younger ops of the line
+    output logic   park_tail,   // a new AXI op takes an entry as the line's tail
+    output entry_t park_entry,
+    output logic   free_event
 );
 
   logic [ReplayDepth-1:0] valid;
@@ -59,7 +62,6 @@ module iny_tag_replay
   parked_op_t parked[ReplayDepth];
 
   logic any_wt_retiring;
-  logic free_event;
   entry_t free_entry;
   logic [ReplayDepth-1:0] wake;
   logic [ReplayDepth-1:0] ready;
@@ -108,14 +110,11 @@ module iny_tag_replay
 
   // REPLAY PICK
   for (genvar e = 0; e < ReplayDepth; e++) begin : g_eligible
-    set_t entry_set;
-    logic hazard;
+    logic entry_parity;
     logic credit_ok;
-    assign entry_set = set_of(parked[e].line);
-    assign hazard = (stage_valid[0] && (stage_set[0] == entry_set)) ||
-        (stage_valid[1] && (stage_set[1] == entry_set)) || (stage_valid[2] && (stage_set[2] == entry_set));
+    assign entry_parity = parked[e].line[BankW];
     assign credit_ok = parked[e].snoop ? credit_snoop : (credit_main && !hold_axi);
-    assign eligible[e] = ready[e] && !hazard && credit_ok && !(tag_block && (entry_set[0] == tag_block_half));
+    assign eligible[e] = ready[e] && credit_ok && !(tag_block && (entry_parity == tag_block_half));
     assign snoop_eligible[e] = eligible[e] && parked[e].snoop;
   end
 
@@ -153,6 +152,8 @@ module iny_tag_replay
 
   assign alloc = (leave == LEAVE_PARK) && !leave_op.replay;
   assign settle = (leave == LEAVE_PARK) && leave_op.replay;
+  assign park_tail = alloc && (leave_op.src == SRC_PORT);
+  assign park_entry = alloc_entry;
 
   // An op that parks on an event firing in the same cycle is stored ready.
   assign new_weak = (leave_op.src == SRC_PORT) && (leave_op.kind == LOP_WR_WEAK);

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
-obj=obj/unit_tag
+obj=${TAG_UNIT_OBJ:-obj/unit_tag}
 bin=$obj/Vtb_iny_tag
 limit=${TAG_TEST_TIMEOUT:-900}
 
@@ -16,6 +16,9 @@ tests=(
   "r2_retire_window_snoop_s2 32"
   "r2_retire_window_snoop_s3 33"
   "set_hazard_one_set 41"
+  "r14_snoop_behind_install 42"
+  "r14_read_behind_install 43"
+  "r15_own_write_victim 44"
   "snoop_rows 51"
   "hit_under_miss 61"
   "parked_chain_order 71"

@@ -133,6 +133,94 @@
     for (int i = 0; i < NumWrTrk; i++) if (wts[i].busy && wts[i].alloc.line == y) wts[i].hold = 1'b0;
   endtask
 
+  // R14: SNOOP OR READ RIGHT BEHIND THE INSTALL OF ITS LINE
+  // A read miss of X gets GO-E and its data in one cycle, and a SnpInv or a read of X is pushed so that it
+  // reaches S0 from two cycles before to four cycles after the install, one offset per line. The install retires
+  // the tracker in S3 while the second op is in S1 or S2, so the release must reach it: the snoop is answered
+  // from the installed line and the read hits, and neither parks on the free tracker.
+  task automatic test_r14_behind_install(bit snoop_op);
+    int b = 2;
+    bit seen_next = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      line_addr_t x = line_of(bank_t'(b), set_t'(9), tag_t'('h500 + 16 * int'(snoop_op) + k));
+      int xid;
+      int id2 = -1;
+      int sid = -1;
+      int idx;
+      int t;
+      int gap;
+      hold_line[x] = 1'b1;
+      go_override[x] = GO_E;
+      xid = push_op(0, LOP_READ, x, 1'b0, 0);
+      wait_decided(xid, 400);
+      idx = rt_busy_line(b, x);
+      if (idx < 0) begin
+        err($sformatf("r14: no read tracker for %s", hex(x)));
+        continue;
+      end
+      t = cycle + 6;
+      rts[b][idx].go_at = t;
+      rts[b][idx].data_at = t;
+      if (snoop_op) sid = push_snoop(SNP_INV, x, t + k - 2);
+      else id2 = push_op(1, LOP_READ, x, 1'b0, t + k - 2);
+      if (snoop_op) wait_answered(sid, 200);
+      else wait_decided(id2, 200);
+      gap = (snoop_op ? snoops[sid].entry : ops[id2].entry) - rts[b][idx].install_cycle;
+      if (gap == 1) seen_next = 1'b1;
+      if (snoop_op && snoops[sid].answered && snoops[sid].entry > rts[b][idx].install_cycle &&
+          snoops[sid].rsp != RSP_I_HIT_SE)
+        err($sformatf("r14: snoop %0d cycles behind the install answered %s, expected RSP_I_HIT_SE", gap,
+                      snoops[sid].rsp.name()));
+      if (!snoop_op && ops[id2].decided && gap > 0 && !ops[id2].first_hit)
+        err($sformatf("r14: read %0d cycles behind the install missed", gap));
+      hold_line.delete(x);
+      wait_quiet(2000, "r14");
+    end
+    if (!seen_next) err("r14: no second op reached S0 in the cycle after the install");
+    else note_covered(snoop_op ? "r14 snoop behind install" : "r14 read behind install");
+  endtask
+
+  // R15: SAME-SET OPS AROUND AN OWNERSHIP-WRITE HIT
+  // Sixteen lines fill one set, and W, an E line, is the next pseudo-LRU victim after a read of every other line.
+  // A full ownership write hits W (E to M, no tag write) while a read miss of another line of the set reaches S0
+  // from two cycles before to three cycles after it, one offset per round. The miss must not take W's way as a
+  // clean line, so W's data is kept: a read of W afterwards still hits M, and the model checks every victim.
+  task automatic test_r15_own_write_victim();
+    int b = 3;
+    int set = 17;
+    line_addr_t lines[$];
+    line_state_e states[$];
+    for (int round = 0; round < 6; round++) begin
+      line_addr_t w;
+      line_addr_t y;
+      int wid;
+      int yid;
+      int t;
+      lines.delete();
+      states.delete();
+      for (int i = 0; i < NumWays; i++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'(set + round), tag_t'('h600 + i)));
+        states.push_back(LINE_E);
+      end
+      establish(lines, states);
+      wait_quiet(4000, "r15 setup");
+      w = lines[0];
+      // touch every other way, so W's way is the one the pseudo-LRU walk reaches
+      for (int i = 1; i < NumWays; i++) void'(push_op(i % NumPorts, LOP_READ, lines[i], 1'b0, 0));
+      wait_quiet(2000, "r15 touch");
+      y = line_of(bank_t'(b), set_t'(set + round), tag_t'('h700 + round));
+      t = cycle + 6;
+      wid = push_op(0, LOP_WR_OWN, w, 1'b1, t);
+      yid = push_op(1, LOP_READ, y, 1'b0, t + round - 2);
+      wait_decided(wid, 200);
+      wait_decided(yid, 400);
+      wait_quiet(4000, "r15");
+      if (state_of(w) != LINE_M)
+        err($sformatf("r15: W %s is %s after its ownership write, expected M", hex(w), state_of(w).name()));
+    end
+    note_covered("r15 ownership write beside a same-set miss");
+  endtask
+
   // SET HAZARD ON ONE SET
   // Back-to-back reads, ownership writes, weak and strong writes from four ports and snoops, all to 28
   // lines of one set (one hot line), with installs landing at random. Every S3 decision is checked against
@@ -491,6 +579,9 @@
       "r2_retire_window_snoop_s2": test_r2_window(1'b1, 2);
       "r2_retire_window_snoop_s3": test_r2_window(1'b1, 3);
       "set_hazard_one_set": test_set_hazard_one_set();
+      "r14_snoop_behind_install": test_r14_behind_install(1'b1);
+      "r14_read_behind_install": test_r14_behind_install(1'b0);
+      "r15_own_write_victim": test_r15_own_write_victim();
       "snoop_rows": test_snoop_rows();
       "hit_under_miss": test_hit_under_miss();
       "parked_chain_order": test_parked_chain_order();

@@ -89,25 +89,26 @@ build with random initial state. A MISS is a measured figure and does not fail t
 
 | measure | test | result | target |
 | --- | --- | --- | --- |
-| Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 24.79 GB/s, 91.1% | 92%, MISS |
-| Mixed load, H2D / D2H data | `mixed_bw` | 39.9% / 21.5% | 80%, MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 40.0% / 30.9% | 80%, MISS |
-| Snoop latency, no fill pending, maximum / 99.9th percentile of all snoops | `mixed_bw` | 12 / 15 cycles | 16 / 64, PASS |
-| Same, mixed load with 200 ns write answers | `mixed_wr_200` | 12 / 11 cycles | 16 / 64, PASS |
-| Same, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 10 / 10 cycles | 16 / 64, PASS |
-| Same, snoops aimed at pending fills | `snoop_fill_1` | 9 / 58 cycles | 16 / 64, PASS |
-| Same, a GO and then a snoop of its line with H2D Rsp stalled | `go_snoop_r3_2` | 51 / 63 cycles | 16 / 64, MISS / PASS |
-| Same, fills of one set snooped at their GO beside snoops of cached lines of the set | `snoop_burst_set_1` | 47 / 113 cycles | 16 / 64, MISS |
+| Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 24.83 GB/s, 91.3% | 92%, MISS |
+| Mixed load, H2D / D2H data | `mixed_bw` | 40.7% / 21.4% | 80%, MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 39.2% / 30.8% | 80%, MISS |
+| Snoop latency, no fill pending, maximum / 99.9th percentile of all snoops | `mixed_bw` | 11 / 11 cycles | 16 / 64, PASS |
+| Same, mixed load with 200 ns write answers | `mixed_wr_200` | 10 / 9 cycles | 16 / 64, PASS |
+| Same, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
+| Same, snoops aimed at pending fills | `snoop_fill_1` | 10 / 57 cycles | 16 / 64, PASS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `go_snoop_r3_2` | 38 / 66 cycles | 16 / 64, MISS |
+| Same, fills of one set snooped at their GO beside snoops of cached lines of the set | `snoop_burst_set_1` | 13 / 42 cycles | 16 / 64, PASS |
 | Hit burst into one port | `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
-| Hits to one set from four ports | `set_hit_stream_1` | 0.250 lines per cycle | one line per cycle, FAIL |
+| Hits to one set from four ports | `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `hit_under_miss_id_1` | 15 cycles, as without the miss | |
 
-Serving snoops ahead of installs moved the snoop figures from 11 / 15 (`mixed_bw`), 12 / 12 (`mixed_wr_200`), 15 /
-52 (`snoop_fill_1`) and 42 / 58 cycles (`go_snoop_r3_2`), with the bandwidth figures unchanged to within 0.2 points.
-In `go_snoop_r3_2` the set-hazard stall still lets one snoop of a set through every four cycles, and installs that
-now wait behind snoops keep more snoops parked, so that test got worse. Every scenario with snoops also reports the
-minimum latency (7 cycles, the pipeline figure of the specification), the snoops over the specified bound and those
-outside its arrival condition.
+Before same-set forwarding and snoop priority the snoop figures were 11 / 15 (`mixed_bw`), 12 / 12
+(`mixed_wr_200`), 10 / 10 (`rmw_snoop_lat_1`), 15 / 52 (`snoop_fill_1`) and 42 / 58 cycles (`go_snoop_r3_2`), the
+bandwidth figures were 91.1% (`stream_rd_bw`), 39.9% / 21.5% (`mixed_bw`) and 40.0% / 30.9% (`mixed_wr_200`), and
+hits to one set returned 0.25 lines per cycle. Snoop priority alone, with the set stall kept, gave 51 / 63 cycles in
+`go_snoop_r3_2` and 47 / 113 in `snoop_burst_set_1`. Every scenario with snoops also reports the minimum latency (7
+cycles, the pipeline figure of the specification), the snoops over the specified bound and those outside its
+arrival condition.
 
 Before this release the same tests gave 90.8% for `stream_rd_bw`, 9.6% / 12.8% for `mixed_bw`, 23.7% / 30.3% for
 `mixed_wr_200`, 23 cycles for `snoop_fill_1` and up to 85 cycles for `go_snoop_r3_2`, and hits waited for the held
@@ -139,7 +140,7 @@ address pins of the bank's 48 data-array macros. They are four gates deep and sl
 drives 48 macro pins. The flow's area script, needed because the speed script did not finish in an hour on this
 design, does not buffer high-fanout nets before placement.
 
-`make test` also runs the scoreboard self-test (93 cases) and the tag pipeline unit testbench (12 tests). `make rumur`
+`make test` also runs the scoreboard self-test (93 cases) and the tag pipeline unit testbench (15 tests). `make rumur`
 (outside CI) runs the protocol model (1,302,399 states, 186 s on a loaded machine) and the pipeline model (1,115,305
 states, 182 s, and 53,831 states, 10 s for its liveness pass on two lines) clean.
 
@@ -166,11 +167,11 @@ the tests first drawn cannot reach the faults.
 
 | item | reason |
 | --- | --- |
-| Streaming reads at 91.1% against 92% (`stream_rd_bw`) | After the cache fills, the host's GO-M answers make a quarter of the victims dirty. Their DirtyEvicts hold write trackers for a host round trip, and misses wait about 28 cycles on average for a write tracker before allocation (`perf read-tracker lifetime`). Two rounds of latency cuts on the read-tracker path and the per-bank issue queues reached 92.0% at best. A victim buffer or write trackers kept for victims were not built. |
-| Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers bound D2H write data to 0.27 lines per cycle at the 550 ns mean write answer and 0.75 at 200 ns (Little's law, design review R9). Measured 21.5% and 30.9%. |
-| Mixed load, H2D half (target 80%) | Bounded by the same trackers in `mixed_bw`, because each fill with a dirty victim needs one (measured 39.9%). `mixed_wr_200` reaches 40.0% with its bound far higher, and what limits it has not been traced. |
-| Snoop latency with no fill pending over 16 cycles in `go_snoop_r3_2` (51) and `snoop_burst_set_1` (47) | The set-hazard stall lets one operation of a set through S1 to S3 every four cycles, so same-set snoops queue behind each other. Same-set forwarding, which removes the stall, is specified and model-checked but its RTL does not pass the suite yet. `snoop_burst_set_1` also misses the 64-cycle 99.9th percentile (113 cycles). |
-| Same-set throughput (`set_stream_1`, `set_stream_2`, `set_hit_stream_1`) | Failing and listed in `dv/tests/known_failures.txt`, for the same reason: hits to one set return 0.25 lines per cycle. |
+| Streaming reads at 91.3% against 92% (`stream_rd_bw`) | After the cache fills, the host's GO-M answers make a quarter of the victims dirty. Their DirtyEvicts hold write trackers for a host round trip, and misses wait about 28 cycles on average for a write tracker before allocation (`perf read-tracker lifetime`). Two rounds of latency cuts on the read-tracker path and the per-bank issue queues reached 92.0% at best. A victim buffer or write trackers kept for victims were not built. |
+| Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers bound D2H write data to 0.27 lines per cycle at the 550 ns mean write answer and 0.75 at 200 ns (Little's law, design review R9). Measured 21.4% and 30.8%. |
+| Mixed load, H2D half (target 80%) | Bounded by the same trackers in `mixed_bw`, because each fill with a dirty victim needs one (measured 40.7%). `mixed_wr_200` reaches 39.2% with its bound far higher, and what limits it has not been traced. |
+| Snoop latency in `go_snoop_r3_2`: 38 cycles with no fill pending, 99.9th percentile 66 | The forwarding removed the set stall, but 147 snoops with no fill pending stay over the specified bound although they meet its arrival condition. They have not been traced. One suspect is the single D2H Rsp output, which the bound does not count when several banks answer in one cycle. The 99.9th percentile was 58 cycles with the set stall. |
+| Same-set forwarding timing | The op in S2 takes this cycle's S3 write, so the S3 decision feeds the S2 tag compare, victim choice and write-tracker request. `make synth` has not been run on it. |
 | Snoop bound check of the harness | The harness counts as ahead of a snoop every snoop of its bank accepted and not answered, parked ones included, so its arrival condition is conservative. It cannot see the data-queue credits the bound assumes, and it only reports the snoops over the bound without failing the test. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. |
 | Link epoch | Operations accepted before a link-down fail by a one-bit link epoch, so an operation held in its port through two link-downs in a row would be served. |
