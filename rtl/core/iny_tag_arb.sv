@@ -66,8 +66,10 @@ module iny_tag_arb
   logic snoop_room;
   logic write_room;
 
-  logic prefer_snoop;
   logic install_ok;
+  logic install_due;
+  logic install_starved;
+  snoop_run_t snoops_passed;
   logic install_first;
   logic snoop_ok;
   logic replay_snoop_ok;
@@ -131,20 +133,17 @@ module iny_tag_arb
   assign credit_snoop = credits != '0;
 
   // CANDIDATES
-  assign install_ok = install_valid && !set_busy(set_of(install.line)) && credit_main;
+  // Ops of a set in S1 to S3 no longer hold S0. S1 and S2 take the rows and tracker changes of older ops.
+  assign install_ok = install_valid && credit_main;
   // A snoop lets the install of its own line go first. Taken ahead of it, the snoop would only park on the
   // install and pay an install pass and a replay pass on top.
   assign install_first = install_valid && (install.line == snoop.line);
-  assign snoop_ok = snoop_valid && !install_first && !set_busy(
-      set_of(snoop.line)
-  ) && !tag_half_busy(
-      snoop.line[BankW]
-  ) && credit_snoop && snoop_room;
+  assign snoop_ok = snoop_valid && !install_first && !tag_half_busy(snoop.line[BankW]) && credit_snoop && snoop_room;
   // The replay unit has already checked the hazard, the tag half and the credit of its pick.
   assign replay_snoop_ok = pick_valid && pick_snoop;
   assign snoop_slot_ok = replay_snoop_ok || snoop_ok;
 
-  // Sweep sets that still hold M lines go before new maintenance ops.
+  // Sweep sets that still hold M lines go before new maintenance ops. Maintenance ops keep the set-hazard stall.
   assign redo_ok = sweep_redo_valid && !set_busy(sweep_redo_set) && !tag_half_busy(sweep_redo_set[0]);
 
   // Flush ops may push a victim, so they need what a port op needs. Every maintenance op reads the tags.
@@ -155,20 +154,21 @@ module iny_tag_arb
   ) && (maint.kind == MOP_INVALIDATE ? sweep_room : credit_main);
 
   for (genvar p = 0; p < NumOpLanes; p++) begin : g_port_ok
-    set_t port_set;
-    assign port_set = set_of(port_op[p].line);
-    assign port_ok[p] = port_valid[p] && !set_busy(
-        port_set
-    ) && !tag_half_busy(
-        port_set[0]
+    logic port_parity;
+    assign port_parity = port_op[p].line[BankW];
+    assign port_ok[p] = port_valid[p] && !tag_half_busy(
+        port_parity
     ) && credit_main && axi_room && !flush_hold && (write_room || !uncached_write(
         port_op[p].kind, alloc_enable
     ));
   end
 
   // CHOICE
-  // Snoops, woken snoops first, and installs alternate ahead of everything else.
-  assign take_snoop_slot = snoop_slot_ok && (prefer_snoop || !install_ok);
+  // Snoops, woken snoops first, go ahead of installs, and both ahead of everything else. An install goes first when
+  // a new snoop waits for its line, or when it has let InstallSnoopMax snoops pass.
+  assign install_starved = (snoops_passed == snoop_run_t'(InstallSnoopMax));
+  assign install_due = install_ok && ((install_first && !replay_snoop_ok) || install_starved);
+  assign take_snoop_slot = snoop_slot_ok && !install_due;
   assign take_replay_snoop = take_snoop_slot && replay_snoop_ok;
   assign take_snoop = take_snoop_slot && !replay_snoop_ok;
   assign take_install = install_ok && !take_snoop_slot;
@@ -177,11 +177,14 @@ module iny_tag_arb
   assign take_maint = !take_snoop_slot && !take_install && !take_replay && !take_redo && maint_ok;
   assign take_port = !take_snoop_slot && !take_install && !take_replay && !take_redo && !take_maint && (port_ok != '0);
 
+  // INSTALL STARVATION COUNT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prefer_snoop <= 1'b1;
-    end else if (take_snoop_slot || take_install) begin
-      prefer_snoop <= take_install;
+      snoops_passed <= '0;
+    end else if (take_install || !install_valid) begin
+      snoops_passed <= '0;
+    end else if (take_snoop_slot && !install_starved) begin
+      snoops_passed <= snoops_passed + 1'b1;
     end
   end
 
