@@ -9,7 +9,11 @@ set blackboxes {}
 foreach cell [get_liberty_cell_names] {
   lappend blackboxes --blackboxed-module $cell
 }
+set extra_args {}
+if {[info exists ::env(SYNTH_SLANG_ARGS)]} {
+  set extra_args $::env(SYNTH_SLANG_ARGS)
+}
 read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --top $::env(DESIGN_NAME) \
-  {*}$::env(VERILOG_DEFINES) {*}$blackboxes {*}$::env(VERILOG_FILES)
+  {*}$::env(VERILOG_DEFINES) {*}$extra_args {*}$blackboxes {*}$::env(VERILOG_FILES)
 setattr -unset init
 hierarchy -check -top $::env(DESIGN_NAME)

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# make pnr: ASAP7 layout of each unit of the 256 KiB build with the OpenROAD flow, then the per-unit table.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+repo=$(pwd)
+
+for tool in yosys openroad klayout python3; do
+  command -v "$tool" >/dev/null || { echo "pnr: $tool not found"; exit 1; }
+done
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: FLOW_HOME not set to the OpenROAD flow"; exit 1; }
+
+# One instance of each replicated unit, smallest first.
+default_units="iny_ord iny_d2h_arb iny_h2d_in iny_snp iny_maint iny_axi_in iny_mshr_bank iny_tag_bank iny_data_bank iny_wb"
+units=${INY_PNR_UNITS:-$default_units}
+work=${INY_PNR_WORK:-$repo/obj/pnr}
+cores=${INY_PNR_CORES:-$(nproc)}
+mkdir -p "$work"
+
+for unit in $units; do
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/unit.mk" INY_UNIT="$unit" WORK_HOME="$work"
+        NUM_CORES="$cores")
+  log=$work/$unit.flow.log
+  start=$SECONDS
+  if "${flow[@]}" finish > "$log" 2>&1; then
+    "${flow[@]}" run RUN_SCRIPT="$repo/syn/unit_sta.tcl" RUN_LOG_NAME_STEM=unit_sta > "$work/$unit.sta.log" 2>&1
+  else
+    echo "pnr: $unit flow failed, see $log"
+  fi
+  echo $((SECONDS - start)) > "$work/$unit.seconds"
+done
+
+python3 syn/pnr_report.py "$work" $units

@@ -1,0 +1,27 @@
+# Timing constraints for one unit laid out alone, one clock at 425 MHz (ASAP7 units are picoseconds).
+set clk_period 2353
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT DELAYS
+# A unit port faces another unit in the same clock. The maximum input and output delays are 30% of the
+# period each, so a path from a unit's register to its output, or from its input to a register, has 70% of
+# the cycle, and a shallow path straight from an input to an output (valid to ready, for example) still has
+# 40%. The paths between units are timed whole in the flat run of make synth, which decides them.
+# The minimum delay is a register's fastest clock-to-output in the next unit, for hold.
+set port_max_delay [expr {0.30 * $clk_period}]
+set port_min_delay 20
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -max $port_max_delay -clock clk $data_inputs
+set_input_delay -min $port_min_delay -clock clk $data_inputs
+set_output_delay -max $port_max_delay -clock clk [all_outputs]
+set_output_delay -min $port_min_delay -clock clk [all_outputs]
+
+# The reset comes from a synchronizer next to the block. Its network is unbuffered before
+# placement, so rst_n is not timed until clock tree synthesis builds it.
+set_input_delay -max $port_max_delay -clock clk [get_ports rst_n]
+set_input_delay -min $port_min_delay -clock clk [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
+
+set_load 2 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
