@@ -6,7 +6,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 Each finding below comes with the case that broke the plan, and the plan was
 then changed. The first set (R) came from the review of the whole plan. The
 second set (S) came from a later pass over the fixed plan and settles rules
-that the interface specification states.
+that the interface specification states. Rows R14 to R17 came from the review
+of a later revision, which binds write CQIDs to write trackers only at request
+issue and removes the set-hazard stall in favour of same-set forwarding.
 
 Severity is high where data is lost, ownership is duplicated or the block
 can hang, and medium where a message goes out that should not.
@@ -231,6 +233,23 @@ model-checking runs of ``make rumur``.
        their GO, with snoops of six cached lines of the set one per cycle.
        The snoop latency report of every scenario with snoops counts the
        snoops over the bound and those outside its arrival condition.
+   * - R17
+     - The host stops answering write-class requests but still answers
+       reads. All 64 bound write CQIDs time out and stay reserved. A read
+       miss to Y takes a spare write tracker as DirtyEvict for victim X,
+       which can never get a CQID and, aging only while bound, never times
+       out. Every later read of X parks on it and gets neither data nor
+       SLVERR.
+     - medium
+     - Every write tracker ages from allocation, bound or not. An unbound
+       tracker that times out answers its AXI write and the operations
+       parked on it with SLVERR, keeps its data and still sends its request
+       once it gets a CQID, so a dirty victim reaches the host once.
+     - ``write_stall_reads_1``: 64 strong writes time out, 16 misses take
+       the spare trackers, reads of their victims answer SLVERR within the
+       bound, and each dirty line reaches the host once after the host
+       answers again. ``wr_cqids_held_1`` does the same with every write
+       CQID held by an orphan.
    * - S1
      - The host sends GO-E and then a snoop for the same line, and the link
        layer presents the snoop before the GO. No internal rule can help,
