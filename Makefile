@@ -27,7 +27,10 @@ synth:
 mutants:
 	scripts/mutants.sh
 
-coverage formal pnr:
+formal:
+	scripts/formal.sh
+
+coverage pnr:
 	@echo "make $@: not built yet in this release; see the known issues in README.md"
 	@exit 1
 
