@@ -14,3 +14,8 @@ rtl/chk/iny_tag_chk.sv
 rtl/chk/iny_tag_decide_chk.sv
 rtl/chk/iny_wb_chk.sv
 rtl/chk/iny_perf_mon.sv
+rtl/chk/iny_prop_wb.sv
+rtl/chk/iny_prop_rd_cqid.sv
+rtl/chk/iny_prop_clf_cqid.sv
+rtl/chk/iny_prop_snp.sv
+rtl/chk/iny_prop_replay.sv

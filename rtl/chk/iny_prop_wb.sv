@@ -1,0 +1,250 @@
+// Bogus and write CQID properties of the write trackers, seen from their interfaces.
+module iny_prop_wb
+  import iny_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       link_active,
+    input logic        [NumBanks-1:0] alloc_valid,
+    input wr_trk_t                    alloc_idx,
+    input logic        [NumBanks-1:0] snoop_valid,
+    input wr_trk_t                    snoop_idx      [NumBanks],
+    input logic        [NumBanks-1:0] snoop_take_data,
+    input logic        [NumWrTrk-1:0] retiring,
+    input logic        [         1:0] rsp_valid,
+    input wr_trk_t                    rsp_idx        [       2],
+    input h2d_rsp_op_e                rsp_opcode     [       2],
+    input go_state_e                  rsp_go_state   [       2],
+    input uqid_t                      rsp_uqid       [       2],
+    input logic                       req_valid,
+    input d2h_req_op_e                req_opcode,
+    input cqid_t                      req_cqid,
+    input logic                       req_ready,
+    input logic                       wr_data_valid,
+    input uqid_t                      wr_data_uqid,
+    input logic                       wr_data_bogus,
+    input logic                       wr_data_ready
+);
+
+  typedef logic [NumWrTrk-1:0] trk_vec_t;
+
+  typedef struct packed {
+    logic legal;
+    logic pull;
+    logic last;
+    logic pulled;
+    logic ext;
+  } host_step_t;
+
+  // The answers a write CQID may still get, and which of them is its last. GO_WritePull_Drop retires any
+  // write tracker, legal or not.
+  function automatic host_step_t host_step(d2h_req_op_e op, logic pulled, logic ext, h2d_rsp_op_e msg,
+                                           go_state_e go_state);
+    host_step_t step;
+    logic weak_op;
+    step = '0;
+    step.pulled = pulled;
+    step.ext = ext;
+    weak_op = (op == D2H_WO_WR_INV) || (op == D2H_WO_WR_INV_F);
+    if ((msg == H2D_GO_WRITE_PULL_DROP) && !pulled) begin
+      step.legal = 1'b1;
+      step.last = 1'b1;
+    end else begin
+      unique case (op)
+        D2H_DIRTY_EVICT, D2H_ITOM_WR: begin
+          step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
+          step.pull = step.legal;
+          step.last = step.legal;
+        end
+        D2H_CLEAN_EVICT: begin
+          step.legal = (msg == H2D_GO_WRITE_PULL);
+          step.pull = step.legal;
+          step.last = step.legal;
+        end
+        D2H_CLEAN_EVICT_NO_DATA: begin
+          step.legal = (msg == H2D_GO) && (go_state == GO_I);
+          step.last = step.legal;
+        end
+        D2H_WR_INV: begin
+          if (!pulled) begin
+            step.legal = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
+            step.pull = step.legal;
+            step.last = step.legal && (msg != H2D_WRITE_PULL);
+            step.pulled = step.legal;
+          end else begin
+            step.legal = (msg == H2D_GO) && ((go_state == GO_I) || (go_state == GO_ERR));
+            step.last = step.legal;
+          end
+        end
+        default: begin
+          if (weak_op && !pulled) begin
+            step.legal = (msg == H2D_FAST_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL) ||
+                ((msg == H2D_EXT_CMP) && !ext);
+            step.pull = step.legal && (msg != H2D_EXT_CMP);
+            step.pulled = step.pull;
+            step.ext = ext || (step.legal && (msg == H2D_EXT_CMP));
+            step.last = (msg == H2D_GO_ERR_WRITE_PULL) || ((msg == H2D_FAST_GO_WRITE_PULL) && ext);
+          end else if (weak_op) begin
+            step.legal = (msg == H2D_EXT_CMP) && !ext;
+            step.ext = ext || step.legal;
+            step.last = step.legal;
+          end
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  // OBSERVED EVENTS
+  logic    req_fire;
+  wr_trk_t req_trk;
+  logic    data_fire;
+  logic    alloc_any;
+
+  assign req_fire  = req_valid && req_ready;
+  assign req_trk   = wr_trk_t'(req_cqid - cqid_t'(CqidWrBase));
+  assign data_fire = wr_data_valid && wr_data_ready;
+  assign alloc_any = (alloc_valid != '0);
+
+  // OPEN WRITE CQIDS
+  trk_vec_t    open;
+  trk_vec_t    pulled;
+  trk_vec_t    ext;
+  d2h_req_op_e open_op [NumWrTrk];
+  host_step_t  step    [       2];
+
+  always_comb begin
+    step[0] = host_step(open_op[rsp_idx[0]], pulled[rsp_idx[0]], ext[rsp_idx[0]], rsp_opcode[0], rsp_go_state[0]);
+    if (rsp_valid[0] && (rsp_idx[0] == rsp_idx[1])) begin
+      step[1] = host_step(open_op[rsp_idx[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
+    end else begin
+      step[1] = host_step(open_op[rsp_idx[1]], pulled[rsp_idx[1]], ext[rsp_idx[1]], rsp_opcode[1],
+                          rsp_go_state[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_active) begin
+      open   <= '0;
+      pulled <= '0;
+      ext    <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rsp_valid[lane] && open[rsp_idx[lane]] && step[lane].legal) begin
+          pulled[rsp_idx[lane]] <= step[lane].pulled;
+          ext[rsp_idx[lane]]    <= step[lane].ext;
+          if (step[lane].last) open[rsp_idx[lane]] <= 1'b0;
+        end
+      end
+      if (req_fire) begin
+        open[req_trk]   <= 1'b1;
+        pulled[req_trk] <= 1'b0;
+        ext[req_trk]    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_fire) open_op[req_trk] <= req_opcode;
+  end
+
+  // BOGUS HISTORY
+  // A tracker's history holds whether snoop data for its line left after its request was issued. A pull
+  // owes that value until the tracker retires, and keeps it from then on until the data leaves.
+  trk_vec_t issued;
+  trk_vec_t left;
+  trk_vec_t owed;
+  trk_vec_t frozen;
+  trk_vec_t frozen_left;
+  uqid_t    owed_uqid    [NumWrTrk];
+  trk_vec_t owed_match;
+  logic     expect_bogus;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_active) begin
+      issued <= '0;
+      left   <= '0;
+      owed   <= '0;
+    end else begin
+      if (req_fire) issued[req_trk] <= 1'b1;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (snoop_valid[b] && snoop_take_data[b] && issued[snoop_idx[b]]) left[snoop_idx[b]] <= 1'b1;
+      end
+      if (data_fire) owed <= owed & ~owed_match;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rsp_valid[lane] && open[rsp_idx[lane]] && step[lane].legal && step[lane].pull) begin
+          owed[rsp_idx[lane]] <= 1'b1;
+        end
+      end
+      if (alloc_any) begin
+        issued[alloc_idx] <= 1'b0;
+        left[alloc_idx]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumWrTrk; t++) begin
+      if (retiring[t]) begin
+        frozen[t]      <= 1'b1;
+        frozen_left[t] <= left[t];
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rsp_valid[lane] && open[rsp_idx[lane]] && step[lane].legal && step[lane].pull) begin
+        owed_uqid[rsp_idx[lane]] <= rsp_uqid[lane];
+        frozen[rsp_idx[lane]]    <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    expect_bogus = 1'b0;
+    for (int t = 0; t < NumWrTrk; t++) begin
+      owed_match[t] = owed[t] && (owed_uqid[t] == wr_data_uqid);
+      if (owed_match[t]) expect_bogus = frozen[t] ? frozen_left[t] : left[t];
+    end
+  end
+
+  // PROPERTIES
+  p_wr_cqid_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) req_fire |-> !open[req_trk]);
+
+  p_wr_cqid_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   req_fire |-> (req_cqid >= cqid_t'(CqidWrBase)) && (req_cqid < cqid_t'(CqidWrBase + NumWrTrk)));
+
+  p_bogus_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   data_fire && $onehot(owed_match) |-> wr_data_bogus == expect_bogus);
+
+  p_bogus_only_on_pull :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   data_fire && (owed_match == '0) |-> !wr_data_bogus);
+
+endmodule
+
+bind iny_wb iny_prop_wb u_prop_wb (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .link_active    (csr.link_active),
+    .alloc_valid    (wt.alloc_valid),
+    .alloc_idx      (wt.alloc_idx),
+    .snoop_valid    (wt.snoop_valid),
+    .snoop_idx      (wt.snoop_idx),
+    .snoop_take_data(wt.snoop_take_data),
+    .retiring       (wt.retiring),
+    .rsp_valid      (h2d_wt.rsp_valid),
+    .rsp_idx        (h2d_wt.rsp_idx),
+    .rsp_opcode     (h2d_wt.rsp_opcode),
+    .rsp_go_state   (h2d_wt.rsp_go_state),
+    .rsp_uqid       (h2d_wt.rsp_uqid),
+    .req_valid      (d2h.req_valid[ReqSrcWb]),
+    .req_opcode     (d2h.req[ReqSrcWb].opcode),
+    .req_cqid       (d2h.req[ReqSrcWb].cqid),
+    .req_ready      (d2h.req_ready[ReqSrcWb]),
+    .wr_data_valid  (d2h.wr_data_valid),
+    .wr_data_uqid   (d2h.wr_data.uqid),
+    .wr_data_bogus  (d2h.wr_data.bogus),
+    .wr_data_ready  (d2h.wr_data_ready)
+);
