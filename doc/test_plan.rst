@@ -228,9 +228,165 @@ trackers around them.
    * - ``sweep_lost_lines``
      - The recovery sweep reports every M line it clears.
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on the ``INY_FORMAL`` build (4 sets per
+bank, one read tracker per bank, 4 write trackers, 4 snoop trackers). Each
+unit sits in a harness under ``formal/`` that drives its interfaces from
+free inputs, constrains them with named assumptions and keeps the history
+registers the property reads. The RAM wrappers are replaced by proof models
+(``formal/iny_rf_1r1w.sv``, ``formal/iny_sram_1p.sv``) that return a free
+value where the behavioral model returns random data. The target prints one
+line per task and fails on a failed, undecided or timed-out task or a
+missing tool. A bounded result holds for every trace of that many cycles
+from reset and says nothing beyond it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 20 48
+
+   * - property
+     - unit
+     - engine, depth
+     - what is proved
+   * - ``bogus_exact``
+     - ``iny_wb``
+     - smtbmc bitwuzla, 12 cycles
+     - Pull data carries Bogus 1 exactly when a snoop answer with data left
+       for the tracker's line after its evict was issued. Snoop data and
+       every other pull carry Bogus 0, and no pull data leaves without a
+       pull.
+   * - ``wr_cqid_once``
+     - ``iny_wb``
+     - smtbmc bitwuzla, 12 cycles
+     - A write CQID goes out on D2H Req only in 256 to 259, and never while
+       an earlier request with it still waits for its last H2D Rsp.
+   * - ``rd_cqid_once``
+     - ``iny_mshr_bank``
+     - abc pdr, unbounded
+     - A read CQID carries the bank in bits [7:6] and goes out again only
+       after its GO and, unless RdOwnNoData, its H2D Data.
+   * - ``clf_cqid_once``
+     - ``iny_clflush``
+     - abc pdr, unbounded
+     - CLFlush CQIDs (320 to 323) and CacheFlushed (324) go out again only
+       after their GO-I.
+   * - ``snoop_rsp_bound``
+     - ``iny_snp``
+     - smtbmc bitwuzla, 24 cycles
+     - A snoop accepted with no other snoop in flight has its D2H Rsp taken
+       by the D2H Rsp stage within 15 cycles of the H2D Req transfer. With
+       the output register this meets the 16-cycle snoop latency target.
+   * - ``replay_once``
+     - ``iny_tag_replay``
+     - smtbmc bitwuzla, 20 cycles
+     - The free count always equals 16 minus the ops parked and not yet
+       released, an entry is never picked while its op is still in S1 to
+       S3, and only a picked op comes back from S3. Depth 20 reaches a full
+       buffer.
+
+Each unit also has a cover task (``*_reachable``) that must reach the
+interesting cases: Bogus pull data and the reuse of a WrInv CQID, the reuse
+of a read and a CLFlush CQID and a CacheFlushed request, an answered snoop
+with every snoop tracker busy, and a full replay buffer with a parked op
+parked again.
+
+We use these assumptions. Each is named in its harness with the section it
+comes from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - assumption
+     - harness
+     - source
+   * - ``reset_first``, ``link_stays_up``
+     - all
+     - interface, Reset and link recovery
+   * - ``rsp_open``, ``rsp_legal``, ``go_open``, ``data_open``,
+       ``rsp_one_go``
+     - wb, mshr, clflush
+     - interface, Legal answers
+   * - ``rsp_lane_order``, ``rsp_lane1_open``
+     - wb, mshr, clflush
+     - interface, Two-lane channels
+   * - ``rsp_uqid_range``, ``rsp_uqid_free``, ``rsp_uqid_distinct``,
+       ``snoop_uqid_range``, ``req_uqid_unique``
+     - wb, snp
+     - interface, H2D channels (a UQID names one open host transaction)
+   * - ``snoop_names_busy``, ``snoop_one_bank``
+     - wb
+     - architecture, Bank pipeline (S3) and interface, Snoops
+   * - ``alloc_on_grant``, ``alloc_weak_is_request``, ``alloc_when_free``,
+       ``alloc_write_opcode``, ``alloc_has_data``, ``alloc_weak_class``,
+       ``alloc_read_opcode``
+     - wb, mshr, clflush
+     - architecture, Trackers and CQIDs and Flows
+   * - ``alloc_line_unique``, ``alloc_line_range``
+     - wb
+     - interface, Where requests meet
+   * - ``buf_write_owed``
+     - wb
+     - interface, Resource rules
+   * - ``retire_after_install``, ``index_range``
+     - mshr
+     - architecture, Bank pipeline and interface, CQID map
+   * - ``flush_start_idle``
+     - clflush
+     - interface, Whole-cache flush
+   * - ``csr_stable``
+     - wb
+     - interface, Registers
+   * - ``bank_takes_snoop`` (a waiting snoop is taken within 4 cycles),
+       ``req_opcode_known``, ``result_source_known``
+     - snp
+     - architecture, Bank pipeline (S0) and Budgets
+   * - ``take_offered``, ``one_issue``, ``park_room``, ``new_src_parks``,
+       ``new_line_range``
+     - replay
+     - architecture, Bank pipeline and Replay buffer
+
+In the snoop harness the banks are modeled as S0 to S3, so the result of a
+snoop comes three cycles after it is taken, and the D2H Rsp stage is always
+ready. This is the case the latency target states (no fill pending). A
+snoop that parks on an install, and D2H Rsp credits, are outside the proof.
+
+The write tracker harness names trackers by index on the bank and H2D sides
+(``wt`` and ``h2d_wt``), and its CQID property reads only D2H Req and the
+H2D Rsp lanes. The bank side of the snoop rule is written into the harness
+as the snoop table of the specification, so the tracker flags decide cancel
+and data.
+
+Each property is also a concurrent assertion in a bound checker
+(``rtl/chk/iny_prop_*.sv``) that runs in every top-level test. In
+simulation the snoop bound is checked as the unit's own share: a lone snoop
+reaches its bank queue two cycles after the transfer, and its S3 result is
+offered on D2H Rsp the next cycle.
+
+What is not proved:
+
+- The bounded proofs (``bogus_exact``, ``wr_cqid_once``,
+  ``snoop_rsp_bound``, ``replay_once``) hold only to their depth. abc pdr
+  did not converge on them in runs of five to ten minutes. At 12 cycles the write
+  tracker proof covers one evict with a snoop and its pull, not a
+  sequence of reuses with a full output queue.
+- Link recovery, timeouts in the snoop harness, chained parking in the
+  replay buffer (``leave_chain``) and the CAM outputs are held fixed.
+- A CQID that is never freed (a leak) is a liveness property and is not
+  checked. The properties only show that a CQID is never reused early.
+- The snoop bound is proved for a snoop with no other snoop in flight.
+  With four snoops to one set, the set-hazard stall alone exceeds it.
+- One writer per line (the device's M or E state against a snoop answer
+  that gave the line away) is not proved. It needs the tag bank, the
+  trackers and the snoop path together, which does not fit a unit
+  harness. ``make rumur`` checks it on the protocol model.
+
 Other checks
 ============
 
 - ``make rumur`` model-checks the protocol and the tag pipeline (outside CI).
+- ``make formal`` runs the proofs above (a few minutes).
 - ``make mutants`` runs the deliberate faults of ``dv/mutants/table.tsv``,
   each against the test named in its row.
