@@ -9,7 +9,7 @@ cover: depth 24
 
 [engines]
 clf_cqid: abc pdr
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 clf_cqid: read_slang -DINY_FORMAL -DINY_PROVE_CLF_CQID -f formal/iny_formal.f formal/iny_clflush_formal.sv --top iny_clflush_formal

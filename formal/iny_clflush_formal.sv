@@ -26,14 +26,14 @@ module iny_clflush_formal
   typedef logic [NumCqid-1:0] cqid_vec_t;
 
   // UNIT UNDER PROOF
-  logic        [NumBanks-1:0] match_valid;
-  clf_trk_t                   match_idx              [NumBanks];
-  logic        [NumBanks-1:0] alloc_gnt;
-  clf_trk_t                   alloc_idx;
-  line_addr_t                 alloc_lines            [NumBanks];
-  port_t                      alloc_ports            [NumBanks];
-  burst_t                     alloc_bursts           [NumBanks];
-  line_addr_t                 lookup_lines           [NumBanks];
+  logic        [ NumBanks-1:0] match_valid;
+  clf_trk_t                    match_idx               [NumBanks];
+  logic        [ NumBanks-1:0] alloc_gnt;
+  clf_trk_t                    alloc_idx;
+  line_addr_t                  alloc_lines             [NumBanks];
+  port_t                       alloc_ports             [NumBanks];
+  burst_t                      alloc_bursts            [NumBanks];
+  line_addr_t                  lookup_lines            [NumBanks];
   logic        [NumClfTrk-1:0] busy;
   logic        [NumClfTrk-1:0] retiring;
   logic        [NumClfTrk-1:0] expect_go;
@@ -48,7 +48,7 @@ module iny_clflush_formal
   logic                        cmpl_valid;
   completion_t                 cmpl;
   logic        [          1:0] err_valid;
-  err_event_t                  err                    [2];
+  err_event_t                  err                     [       2];
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -104,7 +104,7 @@ module iny_clflush_formal
   logic                req_fire;
   logic                req_in_range;
   logic [CqidIdxW-1:0] req_slot;
-  logic [CqidIdxW-1:0] rsp_slot         [2];
+  logic [CqidIdxW-1:0] rsp_slot                                                      [2];
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -146,20 +146,20 @@ module iny_clflush_formal
   always_comb begin
     if (!started) begin
       // Reset, clock and reset
-      reset_first: assume (!rst_n);
+      reset_first : assume (!rst_n);
     end
     if (started) begin
       // Reset and link recovery: the proof runs inside one link-active period
-      link_stays_up: assume (rst_n);
+      link_stays_up : assume (rst_n);
     end
     if (live) begin
       // Flush and CLFlush: a grant is used in S3 of the bank it went to, or not at all
-      alloc_on_grant: assume ((alloc_valid & ~alloc_gnt) == '0);
+      alloc_on_grant : assume ((alloc_valid & ~alloc_gnt) == '0);
       // Whole-cache flush: CacheFlushed starts once per flush, after the last one has ended
-      flush_start_idle: assume (!cache_flushed_start || (!cache_flushed_busy && !host_open[NumClfTrk]));
+      flush_start_idle : assume (!cache_flushed_start || (!cache_flushed_busy && !host_open[NumClfTrk]));
       // Two-lane channels: lane 1 only with lane 0, one GO-I per CQID
-      rsp_lane_order: assume (!rsp_valid[1] || rsp_valid[0]);
-      rsp_one_go: assume (!(rsp_valid[1] && (rsp_slot[0] == rsp_slot[1])));
+      rsp_lane_order : assume (!rsp_valid[1] || rsp_valid[0]);
+      rsp_one_go : assume (!(rsp_valid[1] && (rsp_slot[0] == rsp_slot[1])));
     end
   end
 
@@ -167,7 +167,7 @@ module iny_clflush_formal
     always_comb begin
       if (live) begin
         // Legal answers: one GO-I for an open CLFlush or CacheFlushed CQID
-        go_open: assume (!rsp_valid[lane] || host_open[rsp_slot[lane]]);
+        go_open : assume (!rsp_valid[lane] || host_open[rsp_slot[lane]]);
       end
     end
   end
@@ -176,8 +176,8 @@ module iny_clflush_formal
 `ifdef INY_PROVE_CLF_CQID
   always_comb begin
     if (live && req_fire) begin
-      clf_cqid_in_range: assert (req_in_range);
-      clf_cqid_once: assert (!host_open[req_slot]);
+      clf_cqid_in_range : assert (req_in_range);
+      clf_cqid_once : assert (!host_open[req_slot]);
     end
   end
 `endif
@@ -195,8 +195,8 @@ module iny_clflush_formal
 
   always_comb begin
     if (live) begin
-      cover_reuse: cover (req_fire && fired[req_slot] && (req_slot != CqidIdxW'(NumClfTrk)));
-      cover_cache_flushed: cover (req_fire && (req_slot == CqidIdxW'(NumClfTrk)));
+      cover_reuse : cover (req_fire && fired[req_slot] && (req_slot != CqidIdxW'(NumClfTrk)));
+      cover_cache_flushed : cover (req_fire && (req_slot == CqidIdxW'(NumClfTrk)));
     end
   end
 `endif

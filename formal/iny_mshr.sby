@@ -9,7 +9,7 @@ cover: depth 24
 
 [engines]
 rd_cqid: abc pdr
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 rd_cqid: read_slang -DINY_FORMAL -DINY_PROVE_RD_CQID -f formal/iny_formal.f formal/iny_mshr_formal.sv --top iny_mshr_formal

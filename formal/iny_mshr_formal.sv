@@ -124,7 +124,7 @@ module iny_mshr_formal
   trk_vec_t host_last;
 
   always_comb begin
-    go_now = '0;
+    go_now   = '0;
     data_now = '0;
     for (int lane = 0; lane < 2; lane++) begin
       if (rsp_valid[lane]) go_now[rsp_idx[lane]] = 1'b1;
@@ -169,24 +169,25 @@ module iny_mshr_formal
   always_comb begin
     if (!started) begin
       // Reset, clock and reset
-      reset_first: assume (!rst_n);
+      reset_first : assume (!rst_n);
     end
     if (started) begin
       // Reset and link recovery: the proof runs inside one link-active period
-      link_stays_up: assume (rst_n);
+      link_stays_up : assume (rst_n);
     end
     if (live) begin
       // Trackers and CQIDs: S3 allocates only a free tracker, with a read opcode
-      alloc_when_free: assume (!alloc_valid || free_valid);
-      alloc_read_opcode: assume (alloc.opcode <= D2H_RD_OWN_NO_DATA);
+      alloc_when_free : assume (!alloc_valid || free_valid);
+      alloc_read_opcode : assume (alloc.opcode <= D2H_RD_OWN_NO_DATA);
       // Bank pipeline, S3: a tracker retires at the S3 of an install taken from it
-      retire_after_install: assume (!retire_valid || installed[retire_idx]);
+      retire_after_install : assume (!retire_valid || installed[retire_idx]);
       // CQID map: H2D messages and bank indices name trackers of this bank
-      index_range: assume ((32'(data_idx) < NumTrk) && (32'(retire_idx) < NumTrk) && (32'(fill_rd_idx) < NumTrk) &&
+      index_range :
+      assume ((32'(data_idx) < NumTrk) && (32'(retire_idx) < NumTrk) && (32'(fill_rd_idx) < NumTrk) &&
           (32'(rsp_idx[0]) < NumTrk) && (32'(rsp_idx[1]) < NumTrk));
       // Two-lane channels: lane 1 only with lane 0
-      rsp_lane_order: assume (!rsp_valid[1] || rsp_valid[0]);
-      rsp_one_go: assume (!(rsp_valid[1] && (rsp_idx[0] == rsp_idx[1])));
+      rsp_lane_order : assume (!rsp_valid[1] || rsp_valid[0]);
+      rsp_one_go : assume (!(rsp_valid[1] && (rsp_idx[0] == rsp_idx[1])));
     end
   end
 
@@ -194,7 +195,7 @@ module iny_mshr_formal
     always_comb begin
       if (live) begin
         // Legal answers: one GO for an open read CQID
-        go_open: assume (!rsp_valid[lane] || (host_open[rsp_idx[lane]] && !host_go[rsp_idx[lane]]));
+        go_open : assume (!rsp_valid[lane] || (host_open[rsp_idx[lane]] && !host_go[rsp_idx[lane]]));
       end
     end
   end
@@ -202,8 +203,7 @@ module iny_mshr_formal
   always_comb begin
     if (live) begin
       // Legal answers: one H2D Data for an open read CQID that expects data
-      data_open: assume (!data_valid ||
-          (host_open[data_idx] && !host_data[data_idx] && !host_no_data[data_idx]));
+      data_open : assume (!data_valid || (host_open[data_idx] && !host_data[data_idx] && !host_no_data[data_idx]));
     end
   end
 
@@ -211,8 +211,8 @@ module iny_mshr_formal
 `ifdef INY_PROVE_RD_CQID
   always_comb begin
     if (live && req_fire) begin
-      rd_cqid_in_bank: assert (req_in_bank);
-      rd_cqid_once: assert (!host_open[req_trk]);
+      rd_cqid_in_bank : assert (req_in_bank);
+      rd_cqid_once : assert (!host_open[req_trk]);
     end
   end
 `endif
@@ -220,7 +220,7 @@ module iny_mshr_formal
 `ifdef INY_COVER
   always_comb begin
     if (live) begin
-      cover_reuse: cover (req_fire && host_go[req_trk] && host_data[req_trk]);
+      cover_reuse : cover (req_fire && host_go[req_trk] && host_data[req_trk]);
     end
   end
 `endif

@@ -10,7 +10,7 @@ cover: depth 22
 
 [engines]
 replay: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 replay: read_slang -DINY_FORMAL -DINY_PROVE_REPLAY -f formal/iny_formal.f formal/iny_replay_formal.sv --top iny_replay_formal

@@ -44,8 +44,8 @@ module iny_replay_formal
   // PIPELINE S1 TO S3
   logic     [Stages-1:0] stage_valid;
   logic     [Stages-1:0] stage_replay;
-  bank_op_t              stage_op    [Stages];
-  set_t                  stage_set   [Stages];
+  bank_op_t              stage_op     [Stages];
+  set_t                  stage_set    [Stages];
   logic                  pick_valid;
   logic                  pick_snoop;
   bank_op_t              pick_op;
@@ -163,21 +163,21 @@ module iny_replay_formal
   always_comb begin
     if (!started) begin
       // Reset, clock and reset
-      reset_first: assume (!rst_n);
+      reset_first : assume (!rst_n);
     end
     if (started) begin
       // Reset and link recovery: the proof runs inside one link-active period
-      link_stays_up: assume (rst_n);
+      link_stays_up : assume (rst_n);
     end
     if (live) begin
       // Bank pipeline, S0: the replay pick is taken only when offered, and one op enters S1 a cycle
-      take_offered: assume (!pick_take || pick_valid);
-      one_issue: assume (!(pick_take && new_valid));
+      take_offered : assume (!pick_take || pick_valid);
+      one_issue : assume (!(pick_take && new_valid));
       // Replay buffer: a new op parks only while an entry is free for it (admission rule)
-      park_room: assume (!write || (held_count < CountW'(ReplayDepth)));
+      park_room : assume (!write || (held_count < CountW'(ReplayDepth)));
       // Replay buffer: only port ops and snoops park, and the lines are kept to a few sets
-      new_line_range: assume (new_op.line[LineAddrW-1:4] == '0);
-      new_src_parks: assume ((new_op.src == SRC_PORT) || (new_op.src == SRC_SNOOP));
+      new_line_range : assume (new_op.line[LineAddrW-1:4] == '0);
+      new_src_parks : assume ((new_op.src == SRC_PORT) || (new_op.src == SRC_SNOOP));
     end
   end
 
@@ -185,13 +185,13 @@ module iny_replay_formal
 `ifdef INY_PROVE_REPLAY
   always_comb begin
     if (live) begin
-      replay_count: assert (32'(free_count) + 32'(held_count) == ReplayDepth);
+      replay_count : assert (32'(free_count) + 32'(held_count) == ReplayDepth);
     end
     if (live && pick_take) begin
-      replay_pick_once: assert (!out[pick_op.entry]);
+      replay_pick_once : assert (!out[pick_op.entry]);
     end
     if (live && (release_entry || settle)) begin
-      replay_leave_picked: assert (out[leave_op.entry]);
+      replay_leave_picked : assert (out[leave_op.entry]);
     end
   end
 `endif
@@ -199,8 +199,8 @@ module iny_replay_formal
 `ifdef INY_COVER
   always_comb begin
     if (live) begin
-      cover_full: cover (free_count == '0);
-      cover_settle: cover (settle);
+      cover_full : cover (free_count == '0);
+      cover_settle : cover (settle);
     end
   end
 `endif

@@ -1,7 +1,7 @@
 // Proof model of the register file wrapper, with a free value for a read of the word being written.
 module iny_rf_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,

@@ -10,7 +10,7 @@ cover: depth 24
 
 [engines]
 snoop_bound: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 snoop_bound: read_slang -DINY_FORMAL -DINY_PROVE_SNOOP_BOUND -f formal/iny_formal.f formal/iny_snp_formal.sv --top iny_snp_formal

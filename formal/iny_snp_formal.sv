@@ -54,7 +54,7 @@ module iny_snp_formal
   // BANK PIPELINES
   // A snoop taken in S0 gives its result in S3, three cycles later.
   logic     [NumBanks-1:0] stage_valid[LookupStages];
-  snp_trk_t                stage_trk  [LookupStages][NumBanks];
+  snp_trk_t                stage_trk  [LookupStages] [NumBanks];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,11 +127,11 @@ module iny_snp_formal
   // SNOOP HISTORY
   // Counts snoops between the H2D Req transfer and the D2H Rsp take, and times one snoop that arrives
   // with no other snoop in flight.
-  logic [SnpTrkW:0] in_flight;
-  logic             watch;
-  logic             answered;
-  uqid_t            watch_uqid;
-  logic [AgeW-1:0]  watch_age;
+  logic  [SnpTrkW:0] in_flight;
+  logic              watch;
+  logic              answered;
+  uqid_t             watch_uqid;
+  logic  [ AgeW-1:0] watch_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,19 +160,19 @@ module iny_snp_formal
   always_comb begin
     if (!started) begin
       // Reset, clock and reset
-      reset_first: assume (!rst_n);
+      reset_first : assume (!rst_n);
     end
     if (started) begin
       // Reset and link recovery: the proof runs inside one link-active period
-      link_stays_up: assume (rst_n);
+      link_stays_up : assume (rst_n);
     end
     if (live) begin
       // Link opcodes: the host sends SnpData, SnpInv and SnpCur
-      req_opcode_known: assume (!h2d_req_valid || (h2d_req_opcode inside {SNP_DATA, SNP_INV, SNP_CUR}));
+      req_opcode_known : assume (!h2d_req_valid || (h2d_req_opcode inside {SNP_DATA, SNP_INV, SNP_CUR}));
       // H2D channels: a UQID names one open snoop
-      req_uqid_unique: assume (!(h2d_req_valid && watch && !answered && (h2d_req_uqid == watch_uqid)));
+      req_uqid_unique : assume (!(h2d_req_valid && watch && !answered && (h2d_req_uqid == watch_uqid)));
       // Snoops and the snoop data buffer: array data only for a snoop that gave an array result
-      result_source_known: assume (result_fields.source != 2'd3);
+      result_source_known : assume (result_fields.source != 2'd3);
     end
   end
 
@@ -180,7 +180,7 @@ module iny_snp_formal
     always_comb begin
       if (live) begin
         // Bank pipeline: S0 takes a waiting snoop within four cycles
-        bank_takes_snoop: assume (!snp.op_valid[b] || op_ready[b] || (bank_wait[b] < AgeW'(BankWaitMax - 1)));
+        bank_takes_snoop : assume (!snp.op_valid[b] || op_ready[b] || (bank_wait[b] < AgeW'(BankWaitMax - 1)));
       end
     end
   end
@@ -189,7 +189,7 @@ module iny_snp_formal
 `ifdef INY_PROVE_SNOOP_BOUND
   always_comb begin
     if (live && watch && (watch_age >= AgeW'(UnitBound - 1))) begin
-      snoop_rsp_bound: assert (answered || (rsp_fire && (d2h.rsp.uqid == watch_uqid)));
+      snoop_rsp_bound : assert (answered || (rsp_fire && (d2h.rsp.uqid == watch_uqid)));
     end
   end
 `endif
@@ -197,8 +197,8 @@ module iny_snp_formal
 `ifdef INY_COVER
   always_comb begin
     if (live) begin
-      cover_watch_answered: cover (watch && !answered && rsp_fire && (d2h.rsp.uqid == watch_uqid));
-      cover_busy: cover (in_flight == (SnpTrkW + 1)'(NumSnpTrk));
+      cover_watch_answered : cover (watch && !answered && rsp_fire && (d2h.rsp.uqid == watch_uqid));
+      cover_busy : cover (in_flight == (SnpTrkW + 1)'(NumSnpTrk));
     end
   end
 `endif

@@ -1,7 +1,7 @@
 // Proof model of the one-port RAM wrapper, with a free read value in a write cycle.
 module iny_sram_1p #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 256,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 256,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,

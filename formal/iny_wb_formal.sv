@@ -11,8 +11,8 @@ module iny_wb_formal
     input logic      [NumBanks-1:0] alloc_valid,
     input wr_alloc_t                alloc,
     input logic      [NumBanks-1:0] snoop_valid,
-    input wr_trk_t                  snoop_idx      [NumBanks],
-    input uqid_t                    snoop_uqid     [NumBanks],
+    input wr_trk_t                  snoop_idx     [NumBanks],
+    input uqid_t                    snoop_uqid    [NumBanks],
 
     // data bank
     input logic    buf_valid,
@@ -108,16 +108,16 @@ module iny_wb_formal
   end
 
   // OBSERVED EVENTS
-  logic        started = 1'b0;  // proof start only, the unit itself is reset
-  logic        live;
-  logic        alloc_any;
-  wr_trk_t     alloc_idx;
-  logic        req_fire;
-  logic        req_in_range;
-  wr_trk_t     req_trk;
-  logic        data_fire;
-  logic        data_is_pull;
-  logic [SlotW-1:0] data_slot;
+  logic                started = 1'b0;  // proof start only, the unit itself is reset
+  logic                live;
+  logic                alloc_any;
+  wr_trk_t             alloc_idx;
+  logic                req_fire;
+  logic                req_in_range;
+  wr_trk_t             req_trk;
+  logic                data_fire;
+  logic                data_is_pull;
+  logic    [SlotW-1:0] data_slot;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -155,27 +155,27 @@ module iny_wb_formal
     unique case (op)
       D2H_DIRTY_EVICT, D2H_ITOM_WR: begin
         step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-        step.pull = step.legal;
-        step.last = step.legal;
+        step.pull  = step.legal;
+        step.last  = step.legal;
       end
       D2H_CLEAN_EVICT: begin
         step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL_DROP);
-        step.pull = (msg == H2D_GO_WRITE_PULL);
-        step.last = step.legal;
+        step.pull  = (msg == H2D_GO_WRITE_PULL);
+        step.last  = step.legal;
       end
       D2H_CLEAN_EVICT_NO_DATA: begin
         step.legal = (msg == H2D_GO) && (go_state == GO_I);
-        step.last = step.legal;
+        step.last  = step.legal;
       end
       D2H_WR_INV: begin
         if (!pulled) begin
-          step.legal = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-          step.pull = step.legal;
-          step.last = (msg != H2D_WRITE_PULL);
+          step.legal  = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
+          step.pull   = step.legal;
+          step.last   = (msg != H2D_WRITE_PULL);
           step.pulled = 1'b1;
         end else begin
           step.legal = (msg == H2D_GO) && ((go_state == GO_I) || (go_state == GO_ERR));
-          step.last = step.legal;
+          step.last  = step.legal;
         end
       end
       default: begin
@@ -188,30 +188,30 @@ module iny_wb_formal
           step.last = (msg == H2D_GO_ERR_WRITE_PULL) || ((msg == H2D_FAST_GO_WRITE_PULL) && ext);
         end else if (weak_op) begin
           step.legal = (msg == H2D_EXT_CMP) && !ext;
-          step.ext = 1'b1;
-          step.last = step.legal;
+          step.ext   = 1'b1;
+          step.last  = step.legal;
         end
       end
     endcase
     return step;
   endfunction
 
-  trk_vec_t    host_open;
-  d2h_req_op_e host_op    [NumWrTrk];
-  trk_vec_t    host_pulled;
-  trk_vec_t    host_ext;
-  host_step_t  step       [2];
-  logic [1:0]  same_lane;
+  trk_vec_t          host_open;
+  d2h_req_op_e       host_op     [NumWrTrk];
+  trk_vec_t          host_pulled;
+  trk_vec_t          host_ext;
+  host_step_t        step        [       2];
+  logic        [1:0] same_lane;
 
   always_comb begin
-    step[0] = host_step(host_op[rsp_idx[0]], host_pulled[rsp_idx[0]], host_ext[rsp_idx[0]], rsp_opcode[0],
-                        rsp_go_state[0]);
+    step[0] =
+        host_step(host_op[rsp_idx[0]], host_pulled[rsp_idx[0]], host_ext[rsp_idx[0]], rsp_opcode[0], rsp_go_state[0]);
     same_lane = {rsp_valid[0] && (rsp_idx[0] == rsp_idx[1]), 1'b0};
     if (same_lane[1]) begin
       step[1] = host_step(host_op[rsp_idx[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
     end else begin
-      step[1] = host_step(host_op[rsp_idx[1]], host_pulled[rsp_idx[1]], host_ext[rsp_idx[1]], rsp_opcode[1],
-                          rsp_go_state[1]);
+      step[1] =
+          host_step(host_op[rsp_idx[1]], host_pulled[rsp_idx[1]], host_ext[rsp_idx[1]], rsp_opcode[1], rsp_go_state[1]);
     end
   end
 
@@ -285,7 +285,7 @@ module iny_wb_formal
   logic    [PullSlots-1:0] slot_busy;
   logic    [PullSlots-1:0] slot_frozen;
   logic    [PullSlots-1:0] slot_left;
-  wr_trk_t                 slot_trk    [PullSlots];
+  wr_trk_t                 slot_trk     [PullSlots];
   logic                    expect_bogus;
 
   always_ff @(posedge clk) begin
@@ -320,11 +320,11 @@ module iny_wb_formal
   always_comb begin
     if (!started) begin
       // Reset, clock and reset
-      reset_first: assume (!rst_n);
+      reset_first : assume (!rst_n);
     end
     if (started) begin
       // Reset and link recovery: the proof runs inside one link-active period
-      link_stays_up: assume (rst_n);
+      link_stays_up : assume (rst_n);
     end
   end
 
@@ -339,36 +339,37 @@ module iny_wb_formal
   always_comb begin
     if (live) begin
       // Registers: WEAK_WRITE_CAP and TIMEOUT_TICK hold while traffic runs
-      csr_stable: assume ((weak_write_cap == csr_weak_q) && (timeout_tick == csr_tick_q));
+      csr_stable : assume ((weak_write_cap == csr_weak_q) && (timeout_tick == csr_tick_q));
     end
   end
 
   always_comb begin
     if (live) begin
       // Trackers and CQIDs: a grant is used in S3 of the bank it went to, or not at all
-      alloc_on_grant: assume ((alloc_valid & ~wt.alloc_gnt) == '0);
-      alloc_weak_is_request: assume ((alloc_req_weak & ~alloc_req) == '0);
+      alloc_on_grant : assume ((alloc_valid & ~wt.alloc_gnt) == '0);
+      alloc_weak_is_request : assume ((alloc_req_weak & ~alloc_req) == '0);
 
       // Flows and D2H requests per line operation: a write tracker carries a write opcode and its data
-      alloc_write_opcode: assume ((alloc.opcode >= D2H_DIRTY_EVICT) && (alloc.opcode <= D2H_WO_WR_INV_F));
-      alloc_has_data: assume (alloc.has_data == (alloc.opcode != D2H_CLEAN_EVICT_NO_DATA));
-      alloc_weak_class: assume (!alloc.weak_write ||
-          (alloc.opcode == D2H_WO_WR_INV) || (alloc.opcode == D2H_WO_WR_INV_F));
+      alloc_write_opcode : assume ((alloc.opcode >= D2H_DIRTY_EVICT) && (alloc.opcode <= D2H_WO_WR_INV_F));
+      alloc_has_data : assume (alloc.has_data == (alloc.opcode != D2H_CLEAN_EVICT_NO_DATA));
+      alloc_weak_class :
+      assume (!alloc.weak_write || (alloc.opcode == D2H_WO_WR_INV) || (alloc.opcode == D2H_WO_WR_INV_F));
 
       // Where requests meet: at most one tracker per line (lines limited to four values)
-      alloc_line_range: assume (alloc.line[LineAddrW-1:2] == '0);
+      alloc_line_range : assume (alloc.line[LineAddrW-1:2] == '0);
 
       // Resource rules: the buffer is written once per allocation that carries data
-      buf_write_owed: assume (!buf_valid ||
+      buf_write_owed :
+      assume (!buf_valid ||
           (alloc_any && (buf_idx == alloc_idx) && alloc.has_data) ||
           (hist_busy[buf_idx] && hist_expects[buf_idx] && !hist_written[buf_idx]));
 
       // Two-lane channels: lane 1 only with lane 0
-      rsp_lane_order: assume (!rsp_valid[1] || rsp_valid[0]);
+      rsp_lane_order : assume (!rsp_valid[1] || rsp_valid[0]);
 
-      rsp_lane1_open: assume (!(rsp_valid[1] && same_lane[1] && step[0].last));
-      rsp_uqid_distinct: assume (!(rsp_valid[1] && step[0].pull && step[1].pull &&
-          (rsp_uqid[0][SlotW-1:0] == rsp_uqid[1][SlotW-1:0])));
+      rsp_lane1_open : assume (!(rsp_valid[1] && same_lane[1] && step[0].last));
+      rsp_uqid_distinct :
+      assume (!(rsp_valid[1] && step[0].pull && step[1].pull && (rsp_uqid[0][SlotW-1:0] == rsp_uqid[1][SlotW-1:0])));
     end
   end
 
@@ -376,7 +377,7 @@ module iny_wb_formal
     always_comb begin
       if (live) begin
         // Where requests meet: at most one tracker per line
-        alloc_line_unique: assume (!alloc_any || !hist_busy[i] || (hist_line[i] != alloc.line));
+        alloc_line_unique : assume (!alloc_any || !hist_busy[i] || (hist_line[i] != alloc.line));
       end
     end
   end
@@ -385,8 +386,8 @@ module iny_wb_formal
     always_comb begin
       if (live) begin
         // Snoops: S3 names a busy tracker that is not retiring
-        snoop_names_busy: assume (!snoop_valid[b] || (wt.busy[snoop_idx[b]] && !wt.retiring[snoop_idx[b]]));
-        snoop_uqid_range: assume (snoop_uqid[b] == uqid_t'(PullSlots + snoop_uqid[b][SlotW-1:0]));
+        snoop_names_busy : assume (!snoop_valid[b] || (wt.busy[snoop_idx[b]] && !wt.retiring[snoop_idx[b]]));
+        snoop_uqid_range : assume (snoop_uqid[b] == uqid_t'(PullSlots + snoop_uqid[b][SlotW-1:0]));
       end
     end
 
@@ -394,7 +395,7 @@ module iny_wb_formal
       always_comb begin
         if (live) begin
           // Snoops: a line lives in one bank
-          snoop_one_bank: assume (!(snoop_valid[b] && snoop_valid[c] && (snoop_idx[b] == snoop_idx[c])));
+          snoop_one_bank : assume (!(snoop_valid[b] && snoop_valid[c] && (snoop_idx[b] == snoop_idx[c])));
         end
       end
     end
@@ -404,10 +405,10 @@ module iny_wb_formal
     always_comb begin
       if (live) begin
         // Legal answers: each answer belongs to an open write CQID and is legal at that point
-        rsp_open: assume (!rsp_valid[lane] || host_open[rsp_idx[lane]]);
-        rsp_legal: assume (!rsp_valid[lane] || step[lane].legal);
-        rsp_uqid_range: assume (rsp_uqid[lane][UqidW-1:SlotW] == '0);
-        rsp_uqid_free: assume (!rsp_valid[lane] || !step[lane].pull || !slot_busy[rsp_uqid[lane][SlotW-1:0]]);
+        rsp_open : assume (!rsp_valid[lane] || host_open[rsp_idx[lane]]);
+        rsp_legal : assume (!rsp_valid[lane] || step[lane].legal);
+        rsp_uqid_range : assume (rsp_uqid[lane][UqidW-1:SlotW] == '0);
+        rsp_uqid_free : assume (!rsp_valid[lane] || !step[lane].pull || !slot_busy[rsp_uqid[lane][SlotW-1:0]]);
       end
     end
   end
@@ -416,8 +417,8 @@ module iny_wb_formal
 `ifdef INY_PROVE_WR_CQID
   always_comb begin
     if (live && req_fire) begin
-      wr_cqid_in_range: assert (req_in_range);
-      wr_cqid_once: assert (!host_open[req_trk]);
+      wr_cqid_in_range : assert (req_in_range);
+      wr_cqid_once : assert (!host_open[req_trk]);
     end
   end
 `endif
@@ -425,11 +426,11 @@ module iny_wb_formal
 `ifdef INY_PROVE_BOGUS
   always_comb begin
     if (live && data_fire && data_is_pull) begin
-      pull_data_owed: assert (slot_busy[data_slot]);
-      bogus_exact: assert (d2h.wr_data.bogus == expect_bogus);
+      pull_data_owed : assert (slot_busy[data_slot]);
+      bogus_exact : assert (d2h.wr_data.bogus == expect_bogus);
     end
     if (live && data_fire && !data_is_pull) begin
-      snoop_data_not_bogus: assert (!d2h.wr_data.bogus);
+      snoop_data_not_bogus : assert (!d2h.wr_data.bogus);
     end
   end
 `endif
@@ -437,8 +438,8 @@ module iny_wb_formal
 `ifdef INY_COVER
   always_comb begin
     if (live) begin
-      cover_bogus_pull: cover (data_fire && data_is_pull && d2h.wr_data.bogus);
-      cover_reuse: cover (req_fire && (host_op[req_trk] == D2H_WR_INV) && host_pulled[req_trk]);
+      cover_bogus_pull : cover (data_fire && data_is_pull && d2h.wr_data.bogus);
+      cover_reuse : cover (req_fire && (host_op[req_trk] == D2H_WR_INV) && host_pulled[req_trk]);
     end
   end
 `endif

@@ -2,15 +2,15 @@
 module iny_prop_clf_cqid
   import iny_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                link_active,
-    input logic                req_valid,
-    input logic                req_ready,
-    input cqid_t               req_cqid,
-    input logic     [     1:0] rsp_valid,
-    input logic     [     1:0] rsp_cache_flushed,
-    input clf_trk_t            rsp_idx          [2]
+    input logic           clk,
+    input logic           rst_n,
+    input logic           link_active,
+    input logic           req_valid,
+    input logic           req_ready,
+    input cqid_t          req_cqid,
+    input logic     [1:0] rsp_valid,
+    input logic     [1:0] rsp_cache_flushed,
+    input clf_trk_t       rsp_idx          [2]
 );
 
   localparam int unsigned NumCqid = NumClfTrk + 1;
@@ -27,7 +27,7 @@ module iny_prop_clf_cqid
   always_comb begin
     go_now = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      if (rsp_valid[lane]) go_now[rsp_cache_flushed[lane] ? SlotW'(NumClfTrk) : SlotW'(rsp_idx[lane])] = 1'b1;
+      if (rsp_valid[lane]) go_now[rsp_cache_flushed[lane]?SlotW'(NumClfTrk) : SlotW'(rsp_idx[lane])] = 1'b1;
     end
   end
 

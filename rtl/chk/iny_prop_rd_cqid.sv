@@ -4,18 +4,18 @@ module iny_prop_rd_cqid
 #(
     parameter int unsigned Bank = 0
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          abort,
-    input logic                          req_valid,
-    input logic                          req_ready,
-    input d2h_req_op_e                   req_opcode,
-    input cqid_t                         req_cqid,
-    input logic     [               1:0] rsp_valid,
-    input rd_trk_t                       rsp_idx    [2],
-    input logic                          data_valid,
-    input rd_trk_t                       data_idx,
-    input logic     [RdTrkPerBank-1:0]   busy
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           abort,
+    input logic                           req_valid,
+    input logic                           req_ready,
+    input d2h_req_op_e                    req_opcode,
+    input cqid_t                          req_cqid,
+    input logic        [             1:0] rsp_valid,
+    input rd_trk_t                        rsp_idx   [2],
+    input logic                           data_valid,
+    input rd_trk_t                        data_idx,
+    input logic        [RdTrkPerBank-1:0] busy
 );
 
   typedef logic [RdTrkPerBank-1:0] trk_vec_t;
@@ -34,7 +34,7 @@ module iny_prop_rd_cqid
   assign req_trk  = rd_trk_t'(req_cqid[RdTrkW-1:0]);
 
   always_comb begin
-    go_now = '0;
+    go_now   = '0;
     data_now = '0;
     for (int lane = 0; lane < 2; lane++) begin
       if (rsp_valid[lane]) go_now[rsp_idx[lane]] = 1'b1;

@@ -52,13 +52,13 @@ module iny_prop_replay
 endmodule
 
 bind iny_tag_replay iny_prop_replay u_prop_replay (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .pick_valid(pick_valid),
-    .pick_take (pick_take),
-    .pick_entry(pick_op.entry),
-    .leave     (leave),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pick_valid  (pick_valid),
+    .pick_take   (pick_take),
+    .pick_entry  (pick_op.entry),
+    .leave       (leave),
     .leave_replay(leave_op.replay),
     .leave_entry (leave_op.entry),
-    .free_count(free_count)
+    .free_count  (free_count)
 );

@@ -2,32 +2,33 @@
 module iny_prop_snp
   import iny_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     link_active,
-    input logic                     accept,
-    input snp_trk_t                 accept_idx,
-    input line_addr_t               accept_line,
-    input uqid_t                    accept_uqid,
-    input logic      [NumBanks-1:0] op_valid,
-    input snoop_op_t                op             [NumBanks],
-    input logic      [NumBanks-1:0] result_valid,
-    input snoop_result_t            result         [NumBanks],
-    input logic                     rsp_valid,
-    input uqid_t                    rsp_uqid,
-    input logic                     rsp_ready
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         link_active,
+    input logic                         accept,
+    input snp_trk_t                     accept_idx,
+    input line_addr_t                   accept_line,
+    input uqid_t                        accept_uqid,
+    input logic          [NumBanks-1:0] op_valid,
+    input snoop_op_t                    op          [NumBanks],
+    input logic          [NumBanks-1:0] result_valid,
+    input snoop_result_t                result      [NumBanks],
+    input logic                         rsp_valid,
+    input uqid_t                        rsp_uqid,
+    input logic                         rsp_ready
 );
 
   localparam int unsigned QueueDelay = 2;  // H2D Rsp apply delay and the bank queue register
   localparam int unsigned CountW = SnpTrkW + 1;
 
-  logic              rsp_fire;
-  logic              alone;
-  logic [CountW-1:0] in_flight;
-  logic              watch;
-  snp_trk_t          watch_idx;
-  uqid_t             watch_uqid;
-  logic              watch_result;
+  logic                  rsp_fire;
+  logic                  alone;
+  logic     [CountW-1:0] in_flight;
+  logic                  watch;
+  snp_trk_t              watch_idx;
+  bank_t                 watch_bank;
+  uqid_t                 watch_uqid;
+  logic                  watch_result;
 
   assign rsp_fire = rsp_valid && rsp_ready;
   assign alone = accept && (in_flight == '0);
@@ -56,6 +57,7 @@ module iny_prop_snp
   always_ff @(posedge clk) begin
     if (alone) begin
       watch_idx  <= accept_idx;
+      watch_bank <= bank_of(accept_line);
       watch_uqid <= accept_uqid;
     end
   end
@@ -63,8 +65,7 @@ module iny_prop_snp
   // A lone snoop reaches the head of its bank queue after the apply delay.
   p_snoop_to_bank :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active)
-                   alone |-> ##QueueDelay op_valid[bank_of(accept_line)] &&
-                   (op[bank_of(accept_line)].snp_trk == $past(accept_idx, QueueDelay)));
+                   alone |-> ##QueueDelay op_valid[watch_bank] && (op[watch_bank].snp_trk == watch_idx));
 
   // Its S3 result is offered on D2H Rsp the next cycle.
   p_result_to_rsp :

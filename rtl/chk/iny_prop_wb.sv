@@ -48,32 +48,32 @@ module iny_prop_wb
     weak_op = (op == D2H_WO_WR_INV) || (op == D2H_WO_WR_INV_F);
     if ((msg == H2D_GO_WRITE_PULL_DROP) && !pulled) begin
       step.legal = 1'b1;
-      step.last = 1'b1;
+      step.last  = 1'b1;
     end else begin
       unique case (op)
         D2H_DIRTY_EVICT, D2H_ITOM_WR: begin
           step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-          step.pull = step.legal;
-          step.last = step.legal;
+          step.pull  = step.legal;
+          step.last  = step.legal;
         end
         D2H_CLEAN_EVICT: begin
           step.legal = (msg == H2D_GO_WRITE_PULL);
-          step.pull = step.legal;
-          step.last = step.legal;
+          step.pull  = step.legal;
+          step.last  = step.legal;
         end
         D2H_CLEAN_EVICT_NO_DATA: begin
           step.legal = (msg == H2D_GO) && (go_state == GO_I);
-          step.last = step.legal;
+          step.last  = step.legal;
         end
         D2H_WR_INV: begin
           if (!pulled) begin
-            step.legal = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-            step.pull = step.legal;
-            step.last = step.legal && (msg != H2D_WRITE_PULL);
+            step.legal  = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
+            step.pull   = step.legal;
+            step.last   = step.legal && (msg != H2D_WRITE_PULL);
             step.pulled = step.legal;
           end else begin
             step.legal = (msg == H2D_GO) && ((go_state == GO_I) || (go_state == GO_ERR));
-            step.last = step.legal;
+            step.last  = step.legal;
           end
         end
         default: begin
@@ -86,8 +86,8 @@ module iny_prop_wb
             step.last = (msg == H2D_GO_ERR_WRITE_PULL) || ((msg == H2D_FAST_GO_WRITE_PULL) && ext);
           end else if (weak_op) begin
             step.legal = (msg == H2D_EXT_CMP) && !ext;
-            step.ext = ext || step.legal;
-            step.last = step.legal;
+            step.ext   = ext || step.legal;
+            step.last  = step.legal;
           end
         end
       endcase
@@ -110,16 +110,15 @@ module iny_prop_wb
   trk_vec_t    open;
   trk_vec_t    pulled;
   trk_vec_t    ext;
-  d2h_req_op_e open_op [NumWrTrk];
-  host_step_t  step    [       2];
+  d2h_req_op_e open_op[NumWrTrk];
+  host_step_t  step   [       2];
 
   always_comb begin
     step[0] = host_step(open_op[rsp_idx[0]], pulled[rsp_idx[0]], ext[rsp_idx[0]], rsp_opcode[0], rsp_go_state[0]);
     if (rsp_valid[0] && (rsp_idx[0] == rsp_idx[1])) begin
       step[1] = host_step(open_op[rsp_idx[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
     end else begin
-      step[1] = host_step(open_op[rsp_idx[1]], pulled[rsp_idx[1]], ext[rsp_idx[1]], rsp_opcode[1],
-                          rsp_go_state[1]);
+      step[1] = host_step(open_op[rsp_idx[1]], pulled[rsp_idx[1]], ext[rsp_idx[1]], rsp_opcode[1], rsp_go_state[1]);
     end
   end
 
@@ -215,8 +214,9 @@ module iny_prop_wb
                    req_fire |-> (req_cqid >= cqid_t'(CqidWrBase)) && (req_cqid < cqid_t'(CqidWrBase + NumWrTrk)));
 
   p_bogus_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
-                   data_fire && $onehot(owed_match) |-> wr_data_bogus == expect_bogus);
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) data_fire && $onehot(
+      owed_match
+  ) |-> wr_data_bogus == expect_bogus);
 
   p_bogus_only_on_pull :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active)
