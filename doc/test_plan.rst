@@ -232,7 +232,8 @@ Formal proofs
 =============
 
 ``make formal`` runs SymbiYosys on the ``INY_FORMAL`` build (4 sets per
-bank, one read tracker per bank, 4 write trackers, 4 snoop trackers). Each
+bank, one read tracker per bank, 6 write trackers sharing 4 write CQIDs, 4
+snoop trackers). Each
 unit sits in a harness under ``formal/`` that drives its interfaces from
 free inputs, constrains them with named assumptions and keeps the history
 registers the property reads. The RAM wrappers are replaced by proof models
@@ -330,9 +331,12 @@ comes from.
    * - ``buf_write_owed``
      - wb
      - interface, Resource rules
-   * - ``retire_after_install``, ``index_range``
+   * - ``retire_after_install``
      - mshr
-     - architecture, Bank pipeline and interface, CQID map
+     - architecture, Bank pipeline
+   * - ``index_range``
+     - mshr, wb
+     - interface, CQID map
    * - ``flush_start_idle``
      - clflush
      - interface, Whole-cache flush
@@ -353,9 +357,12 @@ snoop comes three cycles after it is taken, and the D2H Rsp stage is always
 ready. This is the case the latency target states (no fill pending). A
 snoop that parks on an install, and D2H Rsp credits, are outside the proof.
 
-The write tracker harness names trackers by index on the bank and H2D sides
-(``wt`` and ``h2d_wt``), and its CQID property reads only D2H Req and the
-H2D Rsp lanes. The bank side of the snoop rule is written into the harness
+The write tracker harness plays the H2D demultiplexer: it keeps the CQID to
+tracker table from the binding that ``iny_wb`` reports at request issue and
+names the tracker of each answer from it. The CQID property reads only the
+CQIDs of D2H Req and of the H2D Rsp lanes, so it does not depend on which
+tracker holds a CQID. Bogus history is kept per tracker, because the bank
+names trackers in its snoop decisions. The bank side of the snoop rule is written into the harness
 as the snoop table of the specification, so the tracker flags decide cancel
 and data.
 

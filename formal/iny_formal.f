@@ -52,3 +52,4 @@ rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
 rtl/core/iny_wb.sv
 rtl/core/iny_wb_issue.sv
+rtl/core/iny_wb_retire.sv

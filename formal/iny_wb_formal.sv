@@ -21,7 +21,7 @@ module iny_wb_formal
 
     // host
     input logic        [1:0] rsp_valid,
-    input wr_trk_t           rsp_idx     [2],
+    input wr_cqid_t          rsp_cqid    [2],
     input h2d_rsp_op_e       rsp_opcode  [2],
     input go_state_e         rsp_go_state[2],
     input uqid_t             rsp_uqid    [2],
@@ -37,6 +37,7 @@ module iny_wb_formal
   localparam int unsigned SlotW = $clog2(PullSlots);
 
   typedef logic [NumWrTrk-1:0] trk_vec_t;
+  typedef logic [NumWrCqid-1:0] cqid_vec_t;
 
   // UNIT UNDER PROOF
   iny_wt_if wt ();
@@ -80,6 +81,20 @@ module iny_wb_formal
   end
 
   assign h2d_wt.rsp_valid = rsp_valid;
+  assign h2d_wt.rsp_cqid  = rsp_cqid;
+
+  // The CQID to entry table of the H2D demultiplexer, filled at request issue.
+  wr_trk_t entry_of[NumWrCqid];
+  wr_trk_t rsp_idx[2];
+
+  always_ff @(posedge clk) begin
+    if (h2d_wt.bind_valid) entry_of[h2d_wt.bind_cqid] <= h2d_wt.bind_idx;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) rsp_idx[lane] = entry_of[rsp_cqid[lane]];
+  end
+
   assign h2d_wt.rsp_idx = rsp_idx;
   assign h2d_wt.rsp_opcode = rsp_opcode;
   assign h2d_wt.rsp_go_state = rsp_go_state;
@@ -108,16 +123,16 @@ module iny_wb_formal
   end
 
   // OBSERVED EVENTS
-  logic                started = 1'b0;  // proof start only, the unit itself is reset
-  logic                live;
-  logic                alloc_any;
-  wr_trk_t             alloc_idx;
-  logic                req_fire;
-  logic                req_in_range;
-  wr_trk_t             req_trk;
-  logic                data_fire;
-  logic                data_is_pull;
-  logic    [SlotW-1:0] data_slot;
+  logic                 started = 1'b0;  // proof start only, the unit itself is reset
+  logic                 live;
+  logic                 alloc_any;
+  wr_trk_t              alloc_idx;
+  logic                 req_fire;
+  logic                 req_in_range;
+  wr_cqid_t             req_cqid;
+  logic                 data_fire;
+  logic                 data_is_pull;
+  logic     [SlotW-1:0] data_slot;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -128,8 +143,8 @@ module iny_wb_formal
   assign alloc_idx = wt.alloc_idx;
   assign req_fire = d2h.req_valid[ReqSrcWb] && req_ready;
   assign req_in_range = (d2h.req[ReqSrcWb].cqid >= cqid_t'(CqidWrBase)) &&
-      (d2h.req[ReqSrcWb].cqid < cqid_t'(CqidWrBase + NumWrTrk));
-  assign req_trk = wr_trk_t'(d2h.req[ReqSrcWb].cqid - cqid_t'(CqidWrBase));
+      (d2h.req[ReqSrcWb].cqid < cqid_t'(CqidWrBase + NumWrCqid));
+  assign req_cqid = wr_cqid_t'(d2h.req[ReqSrcWb].cqid - cqid_t'(CqidWrBase));
   assign data_fire = d2h.wr_data_valid && data_ready;
   assign data_is_pull = !d2h.wr_data.uqid[SlotW];
   assign data_slot = d2h.wr_data.uqid[SlotW-1:0];
@@ -196,22 +211,22 @@ module iny_wb_formal
     return step;
   endfunction
 
-  trk_vec_t          host_open;
-  d2h_req_op_e       host_op     [NumWrTrk];
-  trk_vec_t          host_pulled;
-  trk_vec_t          host_ext;
-  host_step_t        step        [       2];
+  cqid_vec_t         host_open;
+  d2h_req_op_e       host_op     [NumWrCqid];
+  cqid_vec_t         host_pulled;
+  cqid_vec_t         host_ext;
+  host_step_t        step        [        2];
   logic        [1:0] same_lane;
 
   always_comb begin
-    step[0] =
-        host_step(host_op[rsp_idx[0]], host_pulled[rsp_idx[0]], host_ext[rsp_idx[0]], rsp_opcode[0], rsp_go_state[0]);
-    same_lane = {rsp_valid[0] && (rsp_idx[0] == rsp_idx[1]), 1'b0};
+    step[0] = host_step(host_op[rsp_cqid[0]], host_pulled[rsp_cqid[0]], host_ext[rsp_cqid[0]], rsp_opcode[0],
+                        rsp_go_state[0]);
+    same_lane = {rsp_valid[0] && (rsp_cqid[0] == rsp_cqid[1]), 1'b0};
     if (same_lane[1]) begin
-      step[1] = host_step(host_op[rsp_idx[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
+      step[1] = host_step(host_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
     end else begin
-      step[1] =
-          host_step(host_op[rsp_idx[1]], host_pulled[rsp_idx[1]], host_ext[rsp_idx[1]], rsp_opcode[1], rsp_go_state[1]);
+      step[1] = host_step(host_op[rsp_cqid[1]], host_pulled[rsp_cqid[1]], host_ext[rsp_cqid[1]], rsp_opcode[1],
+                          rsp_go_state[1]);
     end
   end
 
@@ -223,21 +238,21 @@ module iny_wb_formal
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (rsp_valid[lane]) begin
-          host_pulled[rsp_idx[lane]] <= step[lane].pulled;
-          host_ext[rsp_idx[lane]]    <= step[lane].ext;
-          if (step[lane].last) host_open[rsp_idx[lane]] <= 1'b0;
+          host_pulled[rsp_cqid[lane]] <= step[lane].pulled;
+          host_ext[rsp_cqid[lane]]    <= step[lane].ext;
+          if (step[lane].last) host_open[rsp_cqid[lane]] <= 1'b0;
         end
       end
       if (req_fire) begin
-        host_open[req_trk]   <= 1'b1;
-        host_pulled[req_trk] <= 1'b0;
-        host_ext[req_trk]    <= 1'b0;
+        host_open[req_cqid]   <= 1'b1;
+        host_pulled[req_cqid] <= 1'b0;
+        host_ext[req_cqid]    <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (req_fire) host_op[req_trk] <= d2h.req[ReqSrcWb].opcode;
+    if (req_fire) host_op[req_cqid] <= d2h.req[ReqSrcWb].opcode;
   end
 
   // TRACKER HISTORY
@@ -259,7 +274,7 @@ module iny_wb_formal
     end else begin
       hist_busy <= hist_busy & ~wt.retiring;
       if (buf_valid) hist_written[buf_idx] <= 1'b1;
-      if (req_fire) hist_issued[req_trk] <= 1'b1;
+      if (h2d_wt.bind_valid) hist_issued[h2d_wt.bind_idx] <= 1'b1;
       for (int b = 0; b < NumBanks; b++) begin
         if (snoop_valid[b] && wt.snoop_take_data[b] && hist_issued[snoop_idx[b]]) hist_left[snoop_idx[b]] <= 1'b1;
       end
@@ -359,6 +374,11 @@ module iny_wb_formal
       alloc_line_range : assume (alloc.line[LineAddrW-1:2] == '0);
 
       // Resource rules: the buffer is written once per allocation that carries data
+      // Write trackers: the banks and data banks name existing entries
+      index_range :
+      assume ((32'(buf_idx) < NumWrTrk) && (32'(snoop_idx[0]) < NumWrTrk) &&
+          (32'(snoop_idx[1]) < NumWrTrk) && (32'(snoop_idx[2]) < NumWrTrk) && (32'(snoop_idx[3]) < NumWrTrk));
+
       buf_write_owed :
       assume (!buf_valid ||
           (alloc_any && (buf_idx == alloc_idx) && alloc.has_data) ||
@@ -405,7 +425,7 @@ module iny_wb_formal
     always_comb begin
       if (live) begin
         // Legal answers: each answer belongs to an open write CQID and is legal at that point
-        rsp_open : assume (!rsp_valid[lane] || host_open[rsp_idx[lane]]);
+        rsp_open : assume (!rsp_valid[lane] || host_open[rsp_cqid[lane]]);
         rsp_legal : assume (!rsp_valid[lane] || step[lane].legal);
         rsp_uqid_range : assume (rsp_uqid[lane][UqidW-1:SlotW] == '0);
         rsp_uqid_free : assume (!rsp_valid[lane] || !step[lane].pull || !slot_busy[rsp_uqid[lane][SlotW-1:0]]);
@@ -418,7 +438,7 @@ module iny_wb_formal
   always_comb begin
     if (live && req_fire) begin
       wr_cqid_in_range : assert (req_in_range);
-      wr_cqid_once : assert (!host_open[req_trk]);
+      wr_cqid_once : assert (!host_open[req_cqid]);
     end
   end
 `endif
@@ -439,7 +459,7 @@ module iny_wb_formal
   always_comb begin
     if (live) begin
       cover_bogus_pull : cover (data_fire && data_is_pull && d2h.wr_data.bogus);
-      cover_reuse : cover (req_fire && (host_op[req_trk] == D2H_WR_INV) && host_pulled[req_trk]);
+      cover_reuse : cover (req_fire && (host_op[req_cqid] == D2H_WR_INV) && host_pulled[req_cqid]);
     end
   end
 `endif

@@ -13,6 +13,9 @@ module iny_prop_wb
     input logic        [NumWrTrk-1:0] retiring,
     input logic        [         1:0] rsp_valid,
     input wr_trk_t                    rsp_idx        [       2],
+    input wr_cqid_t                   rsp_cqid       [       2],
+    input logic                       bind_valid,
+    input wr_trk_t                    bind_idx,
     input h2d_rsp_op_e                rsp_opcode     [       2],
     input go_state_e                  rsp_go_state   [       2],
     input uqid_t                      rsp_uqid       [       2],
@@ -27,6 +30,7 @@ module iny_prop_wb
 );
 
   typedef logic [NumWrTrk-1:0] trk_vec_t;
+  typedef logic [NumWrCqid-1:0] cqid_vec_t;
 
   typedef struct packed {
     logic legal;
@@ -97,28 +101,28 @@ module iny_prop_wb
 
   // OBSERVED EVENTS
   logic    req_fire;
-  wr_trk_t req_trk;
+  wr_cqid_t req_cqid_idx;
   logic    data_fire;
   logic    alloc_any;
 
-  assign req_fire  = req_valid && req_ready;
-  assign req_trk   = wr_trk_t'(req_cqid - cqid_t'(CqidWrBase));
+  assign req_fire = req_valid && req_ready;
+  assign req_cqid_idx = wr_cqid_t'(req_cqid - cqid_t'(CqidWrBase));
   assign data_fire = wr_data_valid && wr_data_ready;
   assign alloc_any = (alloc_valid != '0);
 
   // OPEN WRITE CQIDS
-  trk_vec_t    open;
-  trk_vec_t    pulled;
-  trk_vec_t    ext;
-  d2h_req_op_e open_op[NumWrTrk];
-  host_step_t  step   [       2];
+  cqid_vec_t   open;
+  cqid_vec_t   pulled;
+  cqid_vec_t   ext;
+  d2h_req_op_e open_op[NumWrCqid];
+  host_step_t  step   [        2];
 
   always_comb begin
-    step[0] = host_step(open_op[rsp_idx[0]], pulled[rsp_idx[0]], ext[rsp_idx[0]], rsp_opcode[0], rsp_go_state[0]);
-    if (rsp_valid[0] && (rsp_idx[0] == rsp_idx[1])) begin
-      step[1] = host_step(open_op[rsp_idx[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
+    step[0] = host_step(open_op[rsp_cqid[0]], pulled[rsp_cqid[0]], ext[rsp_cqid[0]], rsp_opcode[0], rsp_go_state[0]);
+    if (rsp_valid[0] && (rsp_cqid[0] == rsp_cqid[1])) begin
+      step[1] = host_step(open_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
     end else begin
-      step[1] = host_step(open_op[rsp_idx[1]], pulled[rsp_idx[1]], ext[rsp_idx[1]], rsp_opcode[1], rsp_go_state[1]);
+      step[1] = host_step(open_op[rsp_cqid[1]], pulled[rsp_cqid[1]], ext[rsp_cqid[1]], rsp_opcode[1], rsp_go_state[1]);
     end
   end
 
@@ -129,22 +133,22 @@ module iny_prop_wb
       ext    <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (rsp_valid[lane] && open[rsp_idx[lane]] && step[lane].legal) begin
-          pulled[rsp_idx[lane]] <= step[lane].pulled;
-          ext[rsp_idx[lane]]    <= step[lane].ext;
-          if (step[lane].last) open[rsp_idx[lane]] <= 1'b0;
+        if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal) begin
+          pulled[rsp_cqid[lane]] <= step[lane].pulled;
+          ext[rsp_cqid[lane]]    <= step[lane].ext;
+          if (step[lane].last) open[rsp_cqid[lane]] <= 1'b0;
         end
       end
       if (req_fire) begin
-        open[req_trk]   <= 1'b1;
-        pulled[req_trk] <= 1'b0;
-        ext[req_trk]    <= 1'b0;
+        open[req_cqid_idx]   <= 1'b1;
+        pulled[req_cqid_idx] <= 1'b0;
+        ext[req_cqid_idx]    <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (req_fire) open_op[req_trk] <= req_opcode;
+    if (req_fire) open_op[req_cqid_idx] <= req_opcode;
   end
 
   // BOGUS HISTORY
@@ -165,13 +169,13 @@ module iny_prop_wb
       left   <= '0;
       owed   <= '0;
     end else begin
-      if (req_fire) issued[req_trk] <= 1'b1;
+      if (bind_valid) issued[bind_idx] <= 1'b1;
       for (int b = 0; b < NumBanks; b++) begin
         if (snoop_valid[b] && snoop_take_data[b] && issued[snoop_idx[b]]) left[snoop_idx[b]] <= 1'b1;
       end
       if (data_fire) owed <= owed & ~owed_match;
       for (int lane = 0; lane < 2; lane++) begin
-        if (rsp_valid[lane] && open[rsp_idx[lane]] && step[lane].legal && step[lane].pull) begin
+        if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
           owed[rsp_idx[lane]] <= 1'b1;
         end
       end
@@ -190,7 +194,7 @@ module iny_prop_wb
       end
     end
     for (int lane = 0; lane < 2; lane++) begin
-      if (rsp_valid[lane] && open[rsp_idx[lane]] && step[lane].legal && step[lane].pull) begin
+      if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
         owed_uqid[rsp_idx[lane]] <= rsp_uqid[lane];
         frozen[rsp_idx[lane]]    <= 1'b0;
       end
@@ -207,11 +211,11 @@ module iny_prop_wb
 
   // PROPERTIES
   p_wr_cqid_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active) req_fire |-> !open[req_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) req_fire |-> !open[req_cqid_idx]);
 
   p_wr_cqid_range :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active)
-                   req_fire |-> (req_cqid >= cqid_t'(CqidWrBase)) && (req_cqid < cqid_t'(CqidWrBase + NumWrTrk)));
+                   req_fire |-> (req_cqid >= cqid_t'(CqidWrBase)) && (req_cqid < cqid_t'(CqidWrBase + NumWrCqid)));
 
   p_bogus_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) data_fire && $onehot(
@@ -236,6 +240,9 @@ bind iny_wb iny_prop_wb u_prop_wb (
     .retiring       (wt.retiring),
     .rsp_valid      (h2d_wt.rsp_valid),
     .rsp_idx        (h2d_wt.rsp_idx),
+    .rsp_cqid       (h2d_wt.rsp_cqid),
+    .bind_valid     (h2d_wt.bind_valid),
+    .bind_idx       (h2d_wt.bind_idx),
     .rsp_opcode     (h2d_wt.rsp_opcode),
     .rsp_go_state   (h2d_wt.rsp_go_state),
     .rsp_uqid       (h2d_wt.rsp_uqid),
