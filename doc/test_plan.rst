@@ -233,10 +233,9 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the ``INY_FORMAL`` build (4 sets per
 bank, one read tracker per bank, 6 write trackers sharing 4 write CQIDs, 4
-snoop trackers). Each
-unit sits in a harness under ``formal/`` that drives its interfaces from
-free inputs, constrains them with named assumptions and keeps the history
-registers the property reads. The RAM wrappers are replaced by proof models
+snoop trackers). Each unit sits in a harness under ``formal/`` that drives
+its interfaces from free inputs, constrains them with named assumptions and
+keeps the history registers the property reads. The RAM wrappers are replaced by proof models
 (``formal/iny_rf_1r1w.sv``, ``formal/iny_sram_1p.sv``) that return a free
 value where the behavioral model returns random data. The target prints one
 line per task and fails on a failed, undecided or timed-out task or a
@@ -362,9 +361,9 @@ tracker table from the binding that ``iny_wb`` reports at request issue and
 names the tracker of each answer from it. The CQID property reads only the
 CQIDs of D2H Req and of the H2D Rsp lanes, so it does not depend on which
 tracker holds a CQID. Bogus history is kept per tracker, because the bank
-names trackers in its snoop decisions. The bank side of the snoop rule is written into the harness
-as the snoop table of the specification, so the tracker flags decide cancel
-and data.
+names trackers in its snoop decisions. The bank side of the snoop rule is
+written into the harness as the snoop table of the specification, so the
+tracker flags decide cancel and data.
 
 Each property is also a concurrent assertion in a bound checker
 (``rtl/chk/iny_prop_*.sv``) that runs in every top-level test. In
@@ -376,15 +375,18 @@ What is not proved:
 
 - The bounded proofs (``bogus_exact``, ``wr_cqid_once``,
   ``snoop_rsp_bound``, ``replay_once``) hold only to their depth. abc pdr
-  did not converge on them in runs of five to ten minutes. At 12 cycles the write
-  tracker proof covers one evict with a snoop and its pull, not a
+  did not converge on them in runs of five to ten minutes. At 12 cycles
+  the write tracker proof covers one evict with a snoop and its pull, not a
   sequence of reuses with a full output queue.
-- Link recovery, timeouts in the snoop harness, chained parking in the
-  replay buffer (``leave_chain``) and the CAM outputs are held fixed.
+- Link recovery is held off in every harness. The same-line CAMs are not
+  driven, and the replay harness does not chain parked ops
+  (``leave_chain``). The write tracker harness uses four line addresses and
+  sixteen UQIDs.
 - A CQID that is never freed (a leak) is a liveness property and is not
   checked. The properties only show that a CQID is never reused early.
-- The snoop bound is proved for a snoop with no other snoop in flight.
-  With four snoops to one set, the set-hazard stall alone exceeds it.
+- The snoop bound is proved for a snoop with no other snoop in flight. A
+  snoop queued behind others in its bank waits for them, and no bound is
+  proved for that case.
 - One writer per line (the device's M or E state against a snoop answer
   that gave the line away) is not proved. It needs the tag bank, the
   trackers and the snoop path together, which does not fit a unit
