@@ -30,9 +30,11 @@ mutants:
 coverage:
 	scripts/coverage.sh
 
-formal pnr:
-	@echo "make $@: not built yet in this release; see the known issues in README.md"
-	@exit 1
+formal:
+	scripts/formal.sh
+
+pnr:
+	scripts/pnr.sh
 
 clean:
 	rm -rf obj
