@@ -433,6 +433,7 @@ specification.
      - H2D Rsp opcode 7 for a busy write tracker: dropped, one
        ILLEGAL_MESSAGE, and the write completes on its real answer.
      - Illegal and late messages
+
 Formal proofs
 =============
 
