@@ -312,6 +312,7 @@ void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint6
   r.op = op;
   r.line = line_addr;
   r.gen = gen_++;
+  r.issued = cycle;
   r.read = is_read(op);
   r.taken = taken;
   if (r.read)
@@ -636,10 +637,22 @@ void HostModel::run_event(const Timed &t, uint64_t cycle) {
   }
 }
 
-void HostModel::message_done(uint32_t cqid, uint64_t gen, uint64_t) {
+void HostModel::message_done(uint32_t cqid, uint64_t gen, uint64_t cycle) {
   Request &r = requests_[cqid];
   if (!r.busy || r.gen != gen) return;
-  if (--r.remaining == 0) release(cqid);
+  if (--r.remaining) return;
+
+  // answer times for the bandwidth bounds
+  if (cycle >= window_start && cycle < window_end) {
+    if (cqid < iny::kCqidReadEnd) {
+      ++stats.window_reads;
+      stats.window_read_cycles += cycle - r.issued;
+    } else if (cqid >= iny::kCqidWriteBase && cqid < iny::kCqidClflushBase) {
+      ++stats.window_writes;
+      stats.window_write_cycles += cycle - r.issued;
+    }
+  }
+  release(cqid);
 }
 
 void HostModel::release(uint32_t cqid) {
@@ -1113,7 +1126,11 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
               static_cast<unsigned long long>(cycle), rec.uqid,
               static_cast<unsigned long long>(rec.byte_en), rec.bogus, rec.poison, rec.data[0],
               rec.data[1], rec.data[2], rec.data[3]);
-    if (cycle >= window_start && cycle < window_end) ++window_d2h;
+    if (cycle >= window_start && cycle < window_end) {
+      ++window_d2h;
+      if (pulls_.find(rec.uqid) == pulls_.end() && snoops_.find(rec.uqid) != snoops_.end())
+        ++stats.window_snoop_data;
+    }
     if (record) {
       auto pull = pulls_.find(rec.uqid);
       auto snp = snoops_.find(rec.uqid);

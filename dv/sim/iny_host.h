@@ -108,6 +108,9 @@ struct HostStats {
   uint64_t overtakes = 0;
   uint64_t held_by_rule = 0;                // snoops that waited for an earlier H2D Rsp
   int most_open_writes = 0;                 // write-tracker CQIDs open at once, at most
+  uint64_t window_reads = 0, window_read_cycles = 0;    // read CQIDs answered in the window, D2H Req to last H2D
+  uint64_t window_writes = 0, window_write_cycles = 0;  // write-tracker CQIDs, the same
+  uint64_t window_snoop_data = 0;                       // D2H Data lines that answer snoops
   std::vector<uint32_t> snoop_lat_clear;    // no fill pending at accept
   std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
   uint64_t snoop_over_bound = 0;            // no fill pending, over the bound of the specification
@@ -172,6 +175,7 @@ class HostModel {
   struct Request {
     bool busy = false;
     uint32_t op = 0;
+    uint64_t issued = 0;          // D2H Req accept
     uint64_t line = 0;
     uint64_t gen = 0;
     int remaining = -1;           // H2D messages not yet accepted, -1 before the answer is chosen

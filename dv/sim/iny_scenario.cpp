@@ -743,7 +743,27 @@ void report_bandwidth(const Context &ctx, const Bench &b) {
            kLineRateGBs, ctx.bw_target * 100.0, per_cycle >= ctx.bw_target ? "PASS" : "MISS");
   };
   line("H2D", b.host.window_h2d);
-  if (ctx.bw_both) line("D2H", b.host.window_d2h);
+  if (!ctx.bw_both) return;
+
+  // Little's law bounds from the answer times measured in the window
+  const HostStats &s = b.host.stats;
+  const uint32_t read_cqids = iny::kCqidReadEnd;
+  const uint32_t write_cqids = iny::kCqidClflushBase - iny::kCqidWriteBase;
+  if (s.window_reads) {
+    const double trip = static_cast<double>(s.window_read_cycles) / s.window_reads;
+    printf("bandwidth H2D bound: %u read trackers over a mean read round trip of %.1f cycles (%llu reads), "
+           "%.1f%% of line rate\n",
+           read_cqids, trip, static_cast<unsigned long long>(s.window_reads), 100.0 * read_cqids / trip);
+  }
+  line("D2H", b.host.window_d2h);
+  if (s.window_writes) {
+    const double answer = static_cast<double>(s.window_write_cycles) / s.window_writes;
+    const double snoop_data = static_cast<double>(s.window_snoop_data) / window;
+    printf("bandwidth D2H bound: %u write CQIDs over a mean write answer of %.1f cycles (%llu writes) plus "
+           "snoop data %.1f%%, %.1f%% of line rate\n",
+           write_cqids, answer, static_cast<unsigned long long>(s.window_writes), 100.0 * snoop_data,
+           100.0 * (write_cqids / answer + snoop_data));
+  }
 }
 
 void report_coverage(const Bench &b) {
