@@ -45,7 +45,6 @@ module iny_replay_formal
   logic     [Stages-1:0] stage_valid;
   logic     [Stages-1:0] stage_replay;
   bank_op_t              stage_op     [Stages];
-  set_t                  stage_set    [Stages];
   logic                  pick_valid;
   logic                  pick_snoop;
   bank_op_t              pick_op;
@@ -68,7 +67,6 @@ module iny_replay_formal
   end
 
   always_comb begin
-    for (int s = 0; s < Stages; s++) stage_set[s] = set_of(stage_op[s].line);
     if (stage_valid[Stages-1] && stage_replay[Stages-1]) begin
       leave_op = stage_op[Stages-1];
       leave = replay_park ? LEAVE_PARK : LEAVE_DONE;
@@ -92,8 +90,6 @@ module iny_replay_formal
   iny_tag_replay u_replay (
       .clk            (clk),
       .rst_n          (rst_n),
-      .stage_valid    (stage_valid),
-      .stage_set      (stage_set),
       .tag_block      (tag_block),
       .tag_block_half (tag_block_half),
       .credit_main    (credit_main),
@@ -124,7 +120,10 @@ module iny_replay_formal
       .clf_orphaned   (clf_orphaned),
       .clf_all_busy   (clf_all_busy),
       .free_count     (free_count),
-      .wt_wait_count  (wt_wait_count)
+      .wt_wait_count  (wt_wait_count),
+      .park_tail      (),
+      .park_entry     (),
+      .free_event     ()
   );
 
   // OBSERVED EVENTS

@@ -95,7 +95,7 @@ module iny_snp_formal
     csr.ctrl = '0;
     csr.ports_open = 1'b1;
     csr.link_active = 1'b1;
-    csr.link_epoch = 1'b0;
+    csr.link_down = 1'b0;
     csr.flush_hold = 1'b0;
   end
 

@@ -118,7 +118,7 @@ module iny_wb_formal
     csr.ctrl.timeout_tick = 24'(timeout_tick);
     csr.ports_open = 1'b1;
     csr.link_active = 1'b1;
-    csr.link_epoch = 1'b0;
+    csr.link_down = 1'b0;
     csr.flush_hold = 1'b0;
   end
 
