@@ -113,10 +113,13 @@ module iny_wb
   trk_vec_t    orphaned;
   trk_vec_t    timed_out;
   d2h_req_op_e opcode         [NumWrTrk];
-  line_addr_t  line           [NumWrTrk];
   uqid_t       pull_uqid      [NumWrTrk];
   uqid_t       fwd_uqid       [NumWrTrk];
   port_t       cmpl_port      [NumWrTrk];
+
+  // The CAM compares every line each cycle, so the lines are a packed array and stay in flops
+  // rather than being taken for a RAM.
+  logic [NumWrTrk-1:0][LineAddrW-1:0] line;
 
   logic        abort;
   trk_vec_t    snoop_block;
