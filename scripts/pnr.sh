@@ -21,8 +21,17 @@ for unit in $units; do
         NUM_CORES="$cores")
   log=$work/$unit.flow.log
   start=$SECONDS
-  if "${flow[@]}" finish > "$log" 2>&1; then
-    "${flow[@]}" run RUN_SCRIPT="$repo/syn/unit_sta.tcl" RUN_LOG_NAME_STEM=unit_sta > "$work/$unit.sta.log" 2>&1
+
+  # Units with wide ports need more die edge for their pins than their cells give, so the core margin
+  # is sized from the synthesized port count.
+  margin=""
+  if "${flow[@]}" synth > "$log" 2>&1; then
+    margin=$(python3 syn/unit_margin.py "$work/results/asap7/$unit/base/1_2_yosys.v" \
+      "$work/reports/asap7/$unit/base/synth_stat.txt" 30)
+  fi
+  if [ -n "$margin" ] && "${flow[@]}" CORE_MARGIN="$margin" finish >> "$log" 2>&1; then
+    "${flow[@]}" CORE_MARGIN="$margin" run RUN_SCRIPT="$repo/syn/unit_sta.tcl" RUN_LOG_NAME_STEM=unit_sta \
+      > "$work/$unit.sta.log" 2>&1
   else
     echo "pnr: $unit flow failed, see $log"
   fi

@@ -33,7 +33,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE =
 
 # FLOORPLAN
-# Wide unit ports need die edge for their pins, so the utilization is kept low.
+# scripts/pnr.sh widens the core margin of a unit whose pins need more die edge than its cells give.
 export MACRO_PLACE_HALO = 2 2
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION = 30
+export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.50
