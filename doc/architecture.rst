@@ -314,6 +314,15 @@ because it names no tracker. Messages for a bound CQID go to the tracker, which 
 ones with its own line. The binding also writes the request's line into a register file of ``iny_h2d_in``, read as
 H2D Data is accepted, so Data sent to a bound write CQID is logged with the tracker's line.
 
+Messages that ``iny_h2d_in`` drops for a busy read tracker are logged with that tracker's line as well. Each bank
+exports its allocations, and ``iny_h2d_in`` writes the line into a register file per bank. The copy is read after the
+three error queues (two Rsp lanes and Data) are merged, so one read per cycle is enough, and the event reaches the
+log two cycles later than the merge. A tracker seen busy in the check stage may retire in that cycle and be allocated
+again before the read. To avoid logging the new line, ``iny_h2d_in`` holds ``free_valid`` low in every bank from the
+cycle after such a drop until the cycle of the read, which costs allocations only while the host sends illegal
+messages. A busy CLFlush tracker's line is taken from ``iny_clflush`` in the check stage. CacheFlushed has no line and
+logs address 0.
+
 A tracker without a CQID is simply one whose request has not been issued. It matches lookups, a snoop cancels it
 and takes its data, and operations to its line park on it. Every tracker ages from allocation. An
 unbound tracker that times out is orphaned, answers its AXI write with SLVERR, wakes what is parked on it, keeps its

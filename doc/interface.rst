@@ -1828,7 +1828,8 @@ together on the first error seen while ``VALID`` is 0. Every class except
 ECC_CORRECTED loads them, because a corrected error needs no follow-up. The address is the
 line address of the tracker, snoop or line concerned. It is 0 for class 9
 and for an illegal H2D Rsp or Data whose CQID names no busy tracker (an
-unbound write CQID among them). When two errors occur in one
+unbound write CQID among them) or names CacheFlushed, which has no line.
+When two errors occur in one
 cycle the lower class number is recorded. Counts and status bits take every
 error, recorded or not.
 

@@ -41,7 +41,20 @@ module iny_h2d_in_chk
     input logic     [          1:0] release_valid,
     input wr_cqid_t                 release_cqid [        2],
     input logic     [ NumWrTrk-1:0] wt_busy,
-    input logic     [ NumWrTrk-1:0] wt_expect_rsp
+    input logic     [ NumWrTrk-1:0] wt_expect_rsp,
+
+    // error log lines
+    input h2d_rsp_t                  check_rsp      [       2],
+    input cqid_t                     data_check_cqid,
+    input logic       [NumRdTrk-1:0] rd_busy,
+    input logic       [NumBanks-1:0] rd_alloc_valid,
+    input rd_trk_t                   rd_alloc_idx   [NumBanks],
+    input line_addr_t                rd_alloc_line  [NumBanks],
+    input logic                      rd_alloc_hold,
+    input logic       [         2:0] err_push,
+    input logic       [         2:0] err_taken,
+    input logic                      err_out_valid,
+    input line_addr_t                err_out_line
 );
 
   // HOST CREDIT MODEL
@@ -185,6 +198,102 @@ module iny_h2d_in_chk
   a_wr_table_one_each :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) !named_twice);
 
+  // READ-TRACKER LINE LOG
+  // A dropped message that names a busy read tracker in the check stage logs the line of that
+  // tracker. Expected lines follow each error queue in order and meet the log output three cycles
+  // after the grant.
+  localparam int unsigned NumErrInputs = 3;
+  localparam int unsigned GrantToLog = 3;
+  localparam int unsigned FlatW = $clog2(NumRdTrk);
+
+  typedef struct packed {
+    logic       named;
+    line_addr_t line;
+  } expected_t;
+
+  line_addr_t trk_line         [    NumRdTrk];
+  expected_t  check_expected   [NumErrInputs];
+  expected_t  apply_expected   [NumErrInputs];
+  expected_t  expected_queue   [NumErrInputs] [$];
+  expected_t  granted_expected;
+  logic       granted_any;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rd_alloc_valid[b]) trk_line[b*RdTrkPerBank+int'(rd_alloc_idx[b])] <= rd_alloc_line[b];
+    end
+  end
+
+  function automatic expected_t expected_of(cqid_t cqid, logic [NumRdTrk-1:0] busy);
+    logic [FlatW-1:0] flat;
+    expected_t result;
+    flat = FlatW'(cqid[6+:BankW]) * FlatW'(RdTrkPerBank) + FlatW'(cqid[5:0]);
+    result.named = (int'(cqid) < CqidWrBase) && (int'(cqid[5:0]) < RdTrkPerBank) && busy[flat];
+    result.line = result.named ? trk_line[flat] : '0;
+    return result;
+  endfunction
+
+  always_comb begin
+    check_expected[0] = expected_of(check_rsp[0].cqid, rd_busy);
+    check_expected[1] = expected_of(check_rsp[1].cqid, rd_busy);
+    check_expected[2] = expected_of(data_check_cqid, rd_busy);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int src = 0; src < NumErrInputs; src++) apply_expected[src] <= check_expected[src];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int src = 0; src < NumErrInputs; src++) expected_queue[src].delete();
+    end else begin
+      for (int src = 0; src < NumErrInputs; src++) begin
+        if (err_taken[src] && (expected_queue[src].size() != 0)) void'(expected_queue[src].pop_front());
+        if (err_push[src]) expected_queue[src].push_back(apply_expected[src]);
+      end
+    end
+  end
+
+  always_comb begin
+    granted_expected = '0;
+    granted_any = 1'b0;
+    for (int src = 0; src < NumErrInputs; src++) begin
+      if (err_taken[src] && (expected_queue[src].size() != 0)) begin
+        granted_expected = expected_queue[src][0];
+        granted_any = 1'b1;
+      end
+    end
+  end
+
+  a_err_taken_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_taken != '0) |-> granted_any);
+
+  expected_t                  logged_expected[GrantToLog];
+  logic      [GrantToLog-1:0] logged_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      logged_any <= '0;
+    end else begin
+      logged_any <= {logged_any[GrantToLog-2:0], granted_any};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logged_expected[0] <= granted_expected;
+    for (int stage = 1; stage < GrantToLog; stage++) logged_expected[stage] <= logged_expected[stage-1];
+  end
+
+  a_err_log_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) err_out_valid == logged_any[GrantToLog-1]);
+
+  a_err_log_rd_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_out_valid && logged_expected[GrantToLog-1].named |-> (err_out_line == logged_expected[GrantToLog-1].line));
+
+  a_alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_hold |-> (rd_alloc_valid == '0));
+
 endmodule
 
 bind iny_h2d_in iny_h2d_in_chk #(
@@ -222,5 +331,16 @@ bind iny_h2d_in iny_h2d_in_chk #(
     .release_valid         (h2d_wt.release_valid),
     .release_cqid          (h2d_wt.release_cqid),
     .wt_busy               (h2d_wt.busy),
-    .wt_expect_rsp         (h2d_wt.expect_rsp)
+    .wt_expect_rsp         (h2d_wt.expect_rsp),
+    .check_rsp             (check_rsp),
+    .data_check_cqid       (data_check_cqid),
+    .rd_busy               (h2d_rt.busy),
+    .rd_alloc_valid        (h2d_rt.alloc_valid),
+    .rd_alloc_idx          (h2d_rt.alloc_idx),
+    .rd_alloc_line         (h2d_rt.alloc_line),
+    .rd_alloc_hold         (h2d_rt.alloc_hold),
+    .err_push              (err_push),
+    .err_taken             (err_taken),
+    .err_out_valid         (out_valid),
+    .err_out_line          (out_err.line)
 );

@@ -24,10 +24,11 @@ module iny_clflush
     input  burst_t                    alloc_burst[NumBanks],
 
     // tracker flags
-    output logic [NumClfTrk-1:0] busy,
-    output logic [NumClfTrk-1:0] retiring,
-    output logic [NumClfTrk-1:0] expect_go,  // busy and no GO-I seen
-    output logic [NumClfTrk-1:0] orphaned,
+    output logic       [NumClfTrk-1:0] busy,
+    output logic       [NumClfTrk-1:0] retiring,
+    output logic       [NumClfTrk-1:0] expect_go,               // busy and no GO-I seen
+    output logic       [NumClfTrk-1:0] orphaned,
+    output line_addr_t                 tracker_line[NumClfTrk],
 
     // CacheFlushed
     input  logic cache_flushed_start,
@@ -205,6 +206,8 @@ module iny_clflush
       if (timeout_ready[i]) timeout_idx = clf_trk_t'(i);
     end
   end
+
+  assign tracker_line = line;
 
   always_ff @(posedge clk) begin
     if (alloc_any) begin

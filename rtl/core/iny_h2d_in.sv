@@ -38,6 +38,7 @@ module iny_h2d_in
   localparam int unsigned RdFlatW = $clog2(NumRdTrk);
   localparam int unsigned RspCreditW = $clog2(H2dRspDepth + 1);
   localparam int unsigned DataCreditW = $clog2(H2dDataDepth + 1);
+  localparam int unsigned LookupCountW = $clog2(NumErrInputs * ErrQueueDepth + 2);
 
   typedef enum logic [2:0] {
     DEST_NONE,
@@ -129,19 +130,23 @@ module iny_h2d_in
   end
 
   // RSP CHECK STAGE
-  logic     [NumLanes-1:0] check_valid;
-  h2d_rsp_t                check_rsp                                                  [NumLanes];
-  dest_e                   check_dest                                                 [NumLanes];
-  wr_trk_t                 check_wr_idx                                               [NumLanes];
-  logic     [NumLanes-1:0] check_legal;
-  logic     [NumLanes-1:0] check_go_once;  // a GO that only one may reach its tracker
+  logic       [NumLanes-1:0] check_valid;
+  h2d_rsp_t                  check_rsp                                                  [NumLanes];
+  dest_e                     check_dest                                                 [NumLanes];
+  wr_trk_t                   check_wr_idx                                               [NumLanes];
+  logic       [NumLanes-1:0] check_legal;
+  logic       [NumLanes-1:0] check_go_once;  // a GO that only one may reach its tracker
+  logic       [NumLanes-1:0] check_rd_named;  // names a busy read tracker
+  line_addr_t                check_clf_line                                             [NumLanes];
 
   // RSP APPLY STAGE
-  logic     [NumLanes-1:0] apply_valid;
-  h2d_rsp_t                apply_rsp                                                  [NumLanes];
-  dest_e                   apply_dest                                                 [NumLanes];
-  wr_trk_t                 apply_wr_idx                                               [NumLanes];
-  logic     [NumLanes-1:0] apply_go_once;
+  logic       [NumLanes-1:0] apply_valid;
+  h2d_rsp_t                  apply_rsp                                                  [NumLanes];
+  dest_e                     apply_dest                                                 [NumLanes];
+  wr_trk_t                   apply_wr_idx                                               [NumLanes];
+  logic       [NumLanes-1:0] apply_go_once;
+  logic       [NumLanes-1:0] apply_rd_named;
+  line_addr_t                apply_line                                                 [NumLanes];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,6 +181,9 @@ module iny_h2d_in
       clf_idx = cqid[ClfTrkW-1:0];
       is_go = (check_rsp[lane].opcode == H2D_GO);
       check_dest[lane] = dest_of(cqid);
+      check_rd_named[lane] = (check_dest[lane] == DEST_RD) && h2d_rt.busy[flat];
+      check_clf_line[lane] = ((check_dest[lane] == DEST_CLF) && h2d_maint.clf_allocated[clf_idx]) ?
+          h2d_maint.clf_line[clf_idx] : '0;
 
       go_seen = 1'b0;
       for (int older = 0; older < NumLanes; older++) begin
@@ -211,11 +219,13 @@ module iny_h2d_in
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      apply_valid   <= '0;
-      apply_go_once <= '0;
+      apply_valid    <= '0;
+      apply_go_once  <= '0;
+      apply_rd_named <= '0;
     end else begin
-      apply_valid   <= check_valid;
-      apply_go_once <= check_valid & check_go_once;
+      apply_valid    <= check_valid;
+      apply_go_once  <= check_valid & check_go_once;
+      apply_rd_named <= check_valid & check_rd_named;
     end
   end
 
@@ -225,6 +235,7 @@ module iny_h2d_in
         apply_rsp[lane]    <= check_rsp[lane];
         apply_dest[lane]   <= check_legal[lane] ? check_dest[lane] : DEST_NONE;
         apply_wr_idx[lane] <= check_wr_idx[lane];
+        apply_line[lane]   <= check_clf_line[lane];
       end
     end
   end
@@ -275,9 +286,14 @@ module iny_h2d_in
   line_addr_t data_check_bind_line;
   line_addr_t data_check_rf_line;
   logic       data_check_bypass;
+  dest_e      data_check_dest;
+  clf_trk_t   data_check_clf_idx;
+  logic       data_check_rd_named;
+  line_addr_t data_check_clf_line;
 
   logic       data_apply_valid;
   logic       data_apply_legal;
+  logic       data_apply_rd_named;
   cqid_t      data_apply_cqid;
   line_data_t data_apply_data;
   logic       data_apply_poison;
@@ -332,6 +348,11 @@ module iny_h2d_in
   assign data_check_wr_named = (dest_of(data_check_cqid) == DEST_WR) && wr_bound[data_check_cqid[WrCqidW-1:0]];
 
   assign data_check_flat = rd_flat_of(data_check_cqid[6+:BankW], data_check_cqid[RdTrkW-1:0]);
+  assign data_check_dest = dest_of(data_check_cqid);
+  assign data_check_clf_idx = data_check_cqid[ClfTrkW-1:0];
+  assign data_check_rd_named = (data_check_dest == DEST_RD) && h2d_rt.busy[data_check_flat];
+  assign data_check_clf_line = ((data_check_dest == DEST_CLF) && h2d_maint.clf_allocated[data_check_clf_idx]) ?
+      h2d_maint.clf_line[data_check_clf_idx] : '0;
   assign data_check_legal = (dest_of(
       data_check_cqid
   ) == DEST_RD) && h2d_rt.busy[data_check_flat] && !h2d_rt.expect_no_data[data_check_flat] && !h2d_rt.data_received[
@@ -340,11 +361,13 @@ module iny_h2d_in
   // DATA APPLY STAGE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_apply_valid <= 1'b0;
-      data_apply_legal <= 1'b0;
+      data_apply_valid    <= 1'b0;
+      data_apply_legal    <= 1'b0;
+      data_apply_rd_named <= 1'b0;
     end else begin
-      data_apply_valid <= data_check_valid;
-      data_apply_legal <= data_check_valid && data_check_legal;
+      data_apply_valid    <= data_check_valid;
+      data_apply_legal    <= data_check_valid && data_check_legal;
+      data_apply_rd_named <= data_check_valid && data_check_rd_named;
     end
   end
 
@@ -353,7 +376,7 @@ module iny_h2d_in
       data_apply_cqid   <= data_check_cqid;
       data_apply_data   <= data_check_data;
       data_apply_poison <= data_check_poison;
-      data_apply_line   <= data_check_wr_named ? data_check_wr_line : '0;
+      data_apply_line   <= data_check_wr_named ? data_check_wr_line : data_check_clf_line;
     end
   end
 
@@ -407,20 +430,21 @@ module iny_h2d_in
   end
 
   // ERROR LANE
-  // An H2D Rsp is dropped here only when its CQID names no tracker that takes it, so it logs
-  // address 0. A dropped H2D Data for a bound write CQID logs the line of that tracker.
+  // A dropped message that names a busy read tracker takes its line from a copy of the tracker
+  // lines, read after the merge of the three queues. A CLFlush tracker's line and a bound write
+  // CQID's line are taken in the check stage. Every other drop logs address 0.
   typedef struct packed {
     cqid_t      cqid;
     line_addr_t line;
+    logic       rd_named;  // line still to be read from the read-tracker copy
   } dropped_t;
 
-  logic       [NumErrInputs-1:0] err_push;
-  dropped_t                      err_push_entry[NumErrInputs];
-  logic       [NumErrInputs-1:0] err_not_empty;
-  logic       [NumErrInputs-1:0] err_full;
-  dropped_t                      err_head      [NumErrInputs];
-  err_event_t                    err_head_event[NumErrInputs];
-  logic       [NumErrInputs-1:0] err_taken;
+  logic     [NumErrInputs-1:0] err_push;
+  dropped_t                    err_push_entry[NumErrInputs];
+  logic     [NumErrInputs-1:0] err_not_empty;
+  logic     [NumErrInputs-1:0] err_full;
+  dropped_t                    err_head      [NumErrInputs];
+  logic     [NumErrInputs-1:0] err_taken;
 
   // Illegal messages beyond what the queues hold in a burst are not logged.
   for (genvar src = 0; src < NumErrInputs; src++) begin : g_err_queue
@@ -430,11 +454,15 @@ module iny_h2d_in
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (src < NumLanes) begin : g_rsp
-      assign err_push[src]       = rsp_drop[src] && !err_full[src];
-      assign err_push_entry[src] = '{cqid: apply_rsp[src].cqid, line: '0};
+      assign err_push[src] = rsp_drop[src] && !err_full[src];
+      assign err_push_entry[src] = '{
+              cqid: apply_rsp[src].cqid,
+              line: apply_line[src],
+              rd_named: apply_rd_named[src]
+          };
     end else begin : g_data
-      assign err_push[src]       = data_drop && !err_full[src];
-      assign err_push_entry[src] = '{cqid: data_apply_cqid, line: data_apply_line};
+      assign err_push[src] = data_drop && !err_full[src];
+      assign err_push_entry[src] = '{cqid: data_apply_cqid, line: data_apply_line, rd_named: data_apply_rd_named};
     end
 
     iny_fifo #(
@@ -451,20 +479,131 @@ module iny_h2d_in
         .full     (err_full[src]),
         .count    (count)
     );
-
-    assign err_head_event[src] = '{err_class: ERR_PROTOCOL, tag: err_head[src].cqid, line: err_head[src].line};
   end
 
-  iny_err_merge #(
+  // QUEUE MERGE
+  dropped_t err_granted;
+  logic     pick_valid;
+  dropped_t pick;
+
+  iny_rr_arb #(
       .Width(NumErrInputs)
-  ) u_err_merge (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .err_valid(err_not_empty),
-      .err_in   (err_head_event),
-      .err_taken(err_taken),
-      .out_valid(events.err_valid[ErrSrcH2d]),
-      .out_err  (events.err[ErrSrcH2d])
+  ) u_err_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(err_not_empty),
+      .advance(1'b1),
+      .grant  (err_taken)
   );
+
+  always_comb begin
+    err_granted = '0;
+    for (int src = 0; src < NumErrInputs; src++) begin
+      if (err_taken[src]) err_granted = err_head[src];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+    end else begin
+      pick_valid <= (err_taken != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_taken != '0) pick <= err_granted;
+  end
+
+  // READ-TRACKER LINES
+  // One copy per bank, written at allocation and read for the picked error.
+  logic       lookup_valid;
+  dropped_t   lookup;
+  line_addr_t lookup_rf_line[NumBanks];
+  line_addr_t lookup_line;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_rd_line
+    iny_rf_1r1w #(
+        .Depth(RdTrkPerBank),
+        .Width(LineAddrW)
+    ) u_rd_line (
+        .clk    (clk),
+        .rd_en  (pick_valid && pick.rd_named && (pick.cqid[6+:BankW] == bank_t'(b))),
+        .rd_addr(pick.cqid[RdTrkW-1:0]),
+        .rd_data(lookup_rf_line[b]),
+        .wr_en  (h2d_rt.alloc_valid[b]),
+        .wr_addr(h2d_rt.alloc_idx[b]),
+        .wr_data(h2d_rt.alloc_line[b]),
+        .wr_mask({LineAddrW{1'b1}})
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid <= 1'b0;
+    end else begin
+      lookup_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) lookup <= pick;
+  end
+
+  assign lookup_line = lookup.rd_named ? lookup_rf_line[lookup.cqid[6+:BankW]] : lookup.line;
+
+  // ALLOCATION HOLD
+  // A tracker seen busy in the check stage may retire in that cycle and be allocated again in
+  // the next, which would overwrite its line before the lookup. Allocation is therefore held
+  // from the cycle after the check until the cycle of the lookup read.
+  logic [LookupCountW-1:0] lookups_pending;
+  logic [LookupCountW-1:0] lookups_pushed;
+  logic                    lookup_read;
+  logic                    rd_drop_check;
+  logic                    rd_drop_apply;
+  logic                    alloc_hold_q;
+
+  always_comb begin
+    lookups_pushed = '0;
+    for (int src = 0; src < NumErrInputs; src++) begin
+      lookups_pushed += LookupCountW'(err_push[src] && err_push_entry[src].rd_named);
+    end
+  end
+
+  assign lookup_read = pick_valid && pick.rd_named;
+  assign rd_drop_check = ((check_valid & check_rd_named & ~check_legal) != '0) ||
+      (data_check_valid && data_check_rd_named && !data_check_legal);
+  assign rd_drop_apply = ((rsp_drop & apply_rd_named) != '0) || (data_drop && data_apply_rd_named);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookups_pending <= '0;
+      alloc_hold_q    <= 1'b0;
+    end else begin
+      lookups_pending <= lookups_pending + lookups_pushed - LookupCountW'(lookup_read);
+      alloc_hold_q    <= rd_drop_check || rd_drop_apply || (lookups_pending != '0);
+    end
+  end
+
+  assign h2d_rt.alloc_hold = alloc_hold_q;
+
+  // LOG OUTPUT
+  logic       out_valid;
+  err_event_t out_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid) out_err <= '{err_class: ERR_PROTOCOL, tag: lookup.cqid, line: lookup_line};
+  end
+
+  assign events.err_valid[ErrSrcH2d] = out_valid;
+  assign events.err[ErrSrcH2d]       = out_err;
 
 endmodule

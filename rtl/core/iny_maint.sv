@@ -423,6 +423,7 @@ module iny_maint
       .retiring               (maint.clf_retiring),
       .expect_go              (h2d_maint.clf_busy),
       .orphaned               (clf_orphaned),
+      .tracker_line           (h2d_maint.clf_line),
       .cache_flushed_start    (cache_flushed_start),
       .cache_flushed_busy     (cache_flushed_busy),
       .cache_flushed_expect_go(cache_flushed_expect_go),
@@ -442,6 +443,7 @@ module iny_maint
   );
 
   assign h2d_maint.cache_flushed_busy = cache_flushed_expect_go;
+  assign h2d_maint.clf_allocated      = maint.clf_busy;
 
   // Only a GO-I reaches the maintenance lanes, because the H2D input drops every other answer.
   /* verilator lint_off UNUSEDSIGNAL */

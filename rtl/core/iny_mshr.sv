@@ -50,6 +50,7 @@ module iny_mshr
   logic       [NumBanks-1:0]                   bank_err_valid;
   err_event_t                                  bank_err            [NumBanks];
   logic       [NumBanks-1:0]                   bank_err_grant;
+  logic       [NumBanks-1:0]                   bank_free_valid;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [1:0] rsp_valid;
@@ -78,9 +79,10 @@ module iny_mshr
         .shared_only   (bank_shared_only[b]),
         .own           (bank_own[b]),
         .orphaned      (bank_orphaned[b]),
-        .free_valid    (rt.free_valid[b]),
+        .free_valid    (bank_free_valid[b]),
         .alloc_valid   (rt.alloc_valid[b]),
         .alloc         (rt.alloc[b]),
+        .alloc_idx     (h2d_rt.alloc_idx[b]),
         .install_valid (rt.install_valid[b]),
         .install_ready (rt.install_ready[b]),
         .install       (rt.install[b]),
@@ -103,7 +105,15 @@ module iny_mshr
         .err           (bank_err[b]),
         .err_taken     (bank_err_grant[b])
     );
+
+    assign h2d_rt.alloc_line[b] = rt.alloc[b].line;
   end
+
+  // ALLOCATION
+  // The H2D error lane holds allocation while it looks up the line of a read tracker that a
+  // dropped message named, because a reallocation would overwrite its copy of that line.
+  assign rt.free_valid         = bank_free_valid & {NumBanks{!h2d_rt.alloc_hold}};
+  assign h2d_rt.alloc_valid    = rt.alloc_valid;
 
   // LIVE FLAGS
   assign rt.busy               = bank_busy;

@@ -28,6 +28,7 @@ module iny_mshr_bank
     output logic      free_valid,
     input  logic      alloc_valid,
     input  rd_alloc_t alloc,
+    output rd_trk_t   alloc_idx,
 
     // install and retirement
     output logic     install_valid,
@@ -265,6 +266,7 @@ module iny_mshr_bank
   );
 
   assign free_valid = free_not_empty && !init_active;
+  assign alloc_idx  = free_idx;
 
   // FILL ENTRY HOLD
   // A tracker retires at its install's S3, a few cycles before the data bank reads its fill

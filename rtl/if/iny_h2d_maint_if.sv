@@ -9,6 +9,8 @@ interface iny_h2d_maint_if;
 
   logic [NumClfTrk-1:0] clf_busy;
   logic cache_flushed_busy;
+  logic [NumClfTrk-1:0] clf_allocated;  // busy, GO seen or not
+  line_addr_t clf_line[NumClfTrk];
 
   modport h2d(
       output rsp_valid,
@@ -16,7 +18,9 @@ interface iny_h2d_maint_if;
       output rsp_idx,
       output rsp_go_state,
       input clf_busy,
-      input cache_flushed_busy
+      input cache_flushed_busy,
+      input clf_allocated,
+      input clf_line
   );
   modport maint(
       input rsp_valid,
@@ -24,6 +28,8 @@ interface iny_h2d_maint_if;
       input rsp_idx,
       input rsp_go_state,
       output clf_busy,
-      output cache_flushed_busy
+      output cache_flushed_busy,
+      output clf_allocated,
+      output clf_line
   );
 endinterface

@@ -22,6 +22,12 @@ interface iny_h2d_rt_if;
   logic [NumRdTrk-1:0] shared_only;  // RdShared
   logic [NumRdTrk-1:0] own;  // RdOwn or RdOwnNoData
 
+  // allocations, for the line copy of the error log
+  logic [NumBanks-1:0] alloc_valid;
+  rd_trk_t alloc_idx[NumBanks];
+  line_addr_t alloc_line[NumBanks];
+  logic alloc_hold;  // no allocation while a line lookup is pending
+
   modport h2d(
       output rsp_valid,
       output rsp_bank,
@@ -37,7 +43,11 @@ interface iny_h2d_rt_if;
       input data_received,
       input expect_no_data,
       input shared_only,
-      input own
+      input own,
+      input alloc_valid,
+      input alloc_idx,
+      input alloc_line,
+      output alloc_hold
   );
   modport mshr(
       input rsp_valid,
@@ -54,6 +64,10 @@ interface iny_h2d_rt_if;
       output data_received,
       output expect_no_data,
       output shared_only,
-      output own
+      output own,
+      output alloc_valid,
+      output alloc_idx,
+      output alloc_line,
+      input alloc_hold
   );
 endinterface
