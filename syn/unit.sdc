@@ -8,19 +8,23 @@ set_clock_uncertainty 50 [get_clocks clk]
 # period each, so a path from a unit's register to its output, or from its input to a register, has 70% of
 # the cycle, and a shallow path straight from an input to an output (valid to ready, for example) still has
 # 40%. The paths between units are timed whole in the flat run of make synth, which decides them.
-# The minimum delay is a register's fastest clock-to-output in the next unit, for hold.
+# The minimum input delay is 10% of the period, because the neighbour's registers sit behind a clock tree like this
+# unit's (about 150 ps of insertion delay here), so its data leaves at least that plus a clock-to-output after the
+# ideal edge. With only a clock-to-output, every port-to-register path needs the hold buffers of a whole tree.
+# The minimum output delay is the receiver's hold time.
 set port_max_delay [expr {0.30 * $clk_period}]
-set port_min_delay 20
+set port_min_input_delay [expr {0.10 * $clk_period}]
+set port_min_output_delay 20
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -max $port_max_delay -clock clk $data_inputs
-set_input_delay -min $port_min_delay -clock clk $data_inputs
+set_input_delay -min $port_min_input_delay -clock clk $data_inputs
 set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min $port_min_delay -clock clk [all_outputs]
+set_output_delay -min $port_min_output_delay -clock clk [all_outputs]
 
 # The reset comes from a synchronizer next to the block. Its network is unbuffered before
 # placement, so rst_n is not timed until clock tree synthesis builds it.
 set_input_delay -max $port_max_delay -clock clk [get_ports rst_n]
-set_input_delay -min $port_min_delay -clock clk [get_ports rst_n]
+set_input_delay -min $port_min_input_delay -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 
 set_load 2 [all_outputs]
