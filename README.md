@@ -31,21 +31,32 @@ CXL.cache D2H and H2D channels. It is built for 425 MHz on ASAP7 and is instanti
 | `rtl/` | package, unit interfaces (`if/`), RAM wrappers (`mem/`), shared FIFO and arbiter (`lib/`), units (`core/`), bound checkers (`chk/`), file lists (`*.f`) |
 | `dv/` | C++ Verilator harness (`sim/`), reference model and scoreboard (`model/`), test list (`tests/`), tag pipeline unit testbench (`unit/tag/`), mutant table and scripts (`mutants/`) |
 | `model/` | Murphi models of the protocol and the tag pipeline |
-| `syn/` | ASAP7 macro views, the OpenROAD flow config and SDC, the OpenSTA script and the report summary |
-| `scripts/` | lint, elaboration, test, mutant and synthesis scripts |
+| `syn/` | ASAP7 macro views, the OpenROAD flow configs and SDCs (full build and unit layout), the OpenSTA scripts and the report summaries |
+| `formal/` | SymbiYosys tasks and the unit harnesses with their assumptions |
+| `scripts/` | lint, elaboration, test, coverage, formal, mutant, synthesis and layout scripts |
 
 ## Build and test
 
-The test command is `make lint test elab`. It needs Verilator 5, slang, Yosys with `read_slang`, GNU make and g++.
+The test command is `make lint test elab`. It needs Verilator 5, slang, Yosys with `read_slang`, GNU make, g++ and
+Python 3. `make formal` also needs SymbiYosys with yices and bitwuzla.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and the 256 KiB builds, design and checkers |
 | `make test` | the scoreboard self-test, the tag pipeline unit testbench and the harness scenarios in `dv/tests/list.txt`; prints `N passed, N failed` |
 | `make elab` | Yosys reads both builds with the ASAP7 macro views and fails on any latch, loop, undriven or multiply driven net |
-| `make mutants` | each row of `dv/mutants/table.tsv` on its own copy of `rtl/`, against the row's test; `.ci/run` runs it after the test command |
+| `make coverage` | a coverage-instrumented build of the harness and the tag unit testbench, the same tests again, then line, branch and cover-point figures; fails below 90% of lines or branches or on a cover point not hit |
+| `make formal` | the SymbiYosys proofs of `formal/` on the `INY_FORMAL` build (sby with yices, bitwuzla and abc); an undecided or failed proof fails |
+| `make mutants` | each row of `dv/mutants/table.tsv` on its own copy of `rtl/`, against the row's test |
 | `make rumur` | the two Murphi models (installs the Debian package `rumur` if missing; outside CI) |
 | `make synth` | the full 1 MiB build through the OpenROAD flow's synthesis step for ASAP7, then OpenSTA at the slow corner at 425 MHz; prints cells, area, macros, worst slack and the 20 worst paths (outside CI, about 45 minutes) |
+| `make pnr` | the OpenROAD flow from synthesis to routing for each unit of the 256 KiB build alone (`syn/unit.mk`, `syn/unit.sdc`), OpenSTA at both corners, then one table row per unit (outside CI) |
+
+`.ci/run` checks the tools, runs the test command, then `make coverage`, `make formal` and `make mutants`, and prints
+the time of each step. Builds, test runs and mutant rows run as many at a time as the cores and free memory allow
+(`scripts/jobs.sh`). The last run on a clean clone of this release, on the 8-core machine with one layout job
+beside it, took 53 minutes: 18 for lint, test and elab, 14 for coverage, under one for formal and 20 for the 33
+mutant rows, 8 at a time. It used 11,450 CPU-seconds, so a 2-core machine needs at least 95 minutes.
 
 A single scenario runs as `obj/iny_sim --scenario evict_snoop_race --seed 11 --host-lat-ns 600 --snoop-rate 0.1
 --cycles 200000`, after `make obj/iny_sim`. A test that fails on a known issue is listed with its reason in
@@ -61,17 +72,20 @@ tracker counts, `INY_FORMAL` for the small proof build.
   ownership, weakly ordered, strong uncached and flush. Exclusive accesses complete with OKAY. Each port issues its
   reads and writes through its own queue per bank and direction, so a held write or a busy bank stops nothing else.
   R returns in order per ID, and bursts of different IDs pass each other. B returns in order per ID.
-- A 1 MiB, 16-way cache in four hashed banks, each a four-stage pipeline with a set-hazard stall, a split tag array,
-  pseudo-LRU victims, hit under miss and a 16-entry replay buffer.
+- A 1 MiB, 16-way cache in four hashed banks, each a four-stage pipeline with a split tag array, pseudo-LRU victims,
+  hit under miss and a 16-entry replay buffer. Operations of one set follow each other at one per cycle: S3's row
+  writes and tracker changes are forwarded to the younger operations in S1 and S2. Snoops go ahead of installs in
+  S0, except the install of a waiting snoop's own line, and an install waits for at most four snoops.
 - 256 read trackers with RdAny or RdShared, RdOwn and RdOwnNoData, every GO state, GO-I and GO-Err, H2D Data and
   GO in either order.
-- 64 write trackers for DirtyEvict, CleanEvict, CleanEvictNoData, WrInv, ItoMWr, WOWrInv and WOWrInvF, with every
-  legal answer order, GO_ERR_WritePull, illegal Drop, Bogus and the cancel of an evict not yet issued.
+- 80 write trackers for DirtyEvict, CleanEvict, CleanEvictNoData, WrInv, ItoMWr, WOWrInv and WOWrInvF, with every
+  legal answer order, GO_ERR_WritePull, illegal Drop, Bogus and the cancel of an evict not yet issued. A tracker
+  takes one of the 64 write CQIDs only when its request is issued, and every tracker ages from allocation.
 - 64 snoop trackers answering from the cache and tracker state, with data from the array or a write-tracker buffer.
 - Two-lane D2H Req and H2D Rsp, per-channel credits, snoop data ahead of pull data under a starvation bound.
 - Ordered-ID fence per port, weak-write cap, CLFlush, the whole-cache flush with CacheFlushed, allocation disabled.
-- SECDED per 64 bits with a stored poison mark, poison in and out, an error log with a count per class, a W1C
-  interrupt and six performance counters on APB.
+- SECDED per 64 bits with a stored poison mark, poison in and out, an error log with a count per class that loses
+  no event, a W1C interrupt and six performance counters on APB.
 - Tracker timeouts from TIMEOUT_TICK for read, write and CLFlush trackers and the CacheFlushed request. A timed-out
   tracker is orphaned: its AXI operation fails at once, its CQID stays reserved, and the late answer is applied as
   usual (a late GO-M installs its line). ORPHAN_COUNT on APB, SLVERR for ordered writes held behind an orphan, and a
@@ -80,7 +94,8 @@ tracker counts, `INY_FORMAL` for the small proof build.
   and way).
 - Recovery after reset and link-down: state sweep with every M line counted in DIRTY_LOST, abort of every tracker,
   ports open after the sweep. Operations accepted before the link is active fail with SLVERR, as the recovery
-  timing of the specification states.
+  timing of the specification states, and so does every operation waiting in a port at a link-down, whatever the
+  number of link-downs.
 
 ## Measured results
 
@@ -89,60 +104,173 @@ build with random initial state. A MISS is a measured figure and does not fail t
 
 | measure | test | result | target |
 | --- | --- | --- | --- |
-| Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 24.83 GB/s, 91.3% | 92%, MISS |
-| Mixed load, H2D / D2H data | `mixed_bw` | 40.7% / 21.4% | 80%, MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 39.2% / 30.8% | 80%, MISS |
-| Snoop latency, no fill pending, maximum / 99.9th percentile of all snoops | `mixed_bw` | 11 / 11 cycles | 16 / 64, PASS |
-| Same, mixed load with 200 ns write answers | `mixed_wr_200` | 10 / 9 cycles | 16 / 64, PASS |
+| Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 25.39 GB/s, 93.4% | 92%, PASS |
+| Mixed load, H2D / D2H data | `mixed_bw` | 40.7% / 21.6% | 80%, MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 41.3% / 31.0% | 80%, MISS |
+| Snoop latency, no fill pending, maximum / 99.9th percentile of all snoops | `mixed_bw` | 10 / 10 cycles | 16 / 64, PASS |
+| Same, mixed load with 200 ns write answers | `mixed_wr_200` | 10 / 10 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
 | Same, snoops aimed at pending fills | `snoop_fill_1` | 10 / 57 cycles | 16 / 64, PASS |
 | Same, a GO and then a snoop of its line with H2D Rsp stalled | `go_snoop_r3_2` | 38 / 66 cycles | 16 / 64, MISS |
 | Same, fills of one set snooped at their GO beside snoops of cached lines of the set | `snoop_burst_set_1` | 13 / 42 cycles | 16 / 64, PASS |
+| Same, four ports at full rate on the lines of one set, with snoops | `set_stream_1` | 10 / 11 cycles | 16 / 64, PASS |
 | Hit burst into one port | `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
 | Hits to one set from four ports | `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `hit_under_miss_id_1` | 15 cycles, as without the miss | |
 
-Before same-set forwarding and snoop priority the snoop figures were 11 / 15 (`mixed_bw`), 12 / 12
-(`mixed_wr_200`), 10 / 10 (`rmw_snoop_lat_1`), 15 / 52 (`snoop_fill_1`) and 42 / 58 cycles (`go_snoop_r3_2`), the
-bandwidth figures were 91.1% (`stream_rd_bw`), 39.9% / 21.5% (`mixed_bw`) and 40.0% / 30.9% (`mixed_wr_200`), and
-hits to one set returned 0.25 lines per cycle. Snoop priority alone, with the set stall kept, gave 51 / 63 cycles in
-`go_snoop_r3_2` and 47 / 113 in `snoop_burst_set_1`. Every scenario with snoops also reports the minimum latency (7
-cycles, the pipeline figure of the specification), the snoops over the specified bound and those outside its
-arrival condition.
+The mixed scenario prints each data direction beside its Little's-law bound, computed from the run: 256 read
+trackers over the measured read round trip for H2D, and 64 write CQIDs over the measured write answer time plus the
+snoop data for D2H. The bounds are 106.8% / 26.9% in `mixed_bw` and 107.5% / 65.7% in `mixed_wr_200`.
 
-Before this release the same tests gave 90.8% for `stream_rd_bw`, 9.6% / 12.8% for `mixed_bw`, 23.7% / 30.3% for
-`mixed_wr_200`, 23 cycles for `snoop_fill_1` and up to 85 cycles for `go_snoop_r3_2`, and hits waited for the held
-miss. The snoop figures count a line as having a fill pending from its read request until 16 cycles after the last
-of its GO and data, the bound within which the block applies an H2D message.
+`stream_rd_bw` with seeds 2 and 3 (`obj/iny_sim --scenario stream_rd --seed N --ports 4 --measure bw`, not in the
+list) gave 92.7% and 93.3% on the write-tracker change alone, before the tag pipeline change was merged.
 
-The write trackers bound the mixed load by Little's law: 64 trackers over the mean write answer time give 0.27 lines
-per cycle at the 550 ns mean of `mixed_bw` and 0.75 at the 200 ns of `mixed_wr_200`. Every D2H write line and every
-dirty victim behind an H2D fill takes one, so `mixed_bw` sits near its bound in both directions (about 0.21 tracker
-lines per cycle with the snoop data removed). `mixed_wr_200` is well below its bound and has not been traced.
+Every scenario with snoops also reports the minimum latency (7 cycles, the pipeline figure of the specification),
+the snoops over the specified bound and those outside its arrival condition. The snoop figures count a line as
+having a fill pending from its read request until 16 cycles after the last of its GO and data, the bound within
+which the block applies an H2D message. Figures printed with "D2H credits throttled" come from runs in which the
+host held D2H Rsp credits back, and the 16-cycle limit does not apply to them (`rw_one_line_1` reaches 29 cycles
+that way).
+
+Earlier figures of the same tests:
+
+| test | before the write-tracker and tag pipeline changes | snoop priority only, set stall kept |
+| --- | --- | --- |
+| `stream_rd_bw` | 91.1% | 91.1% |
+| `mixed_bw` | 39.9% / 21.5%, snoops 11 / 15 | 40.1% / 21.5%, snoops 12 / 15 |
+| `mixed_wr_200` | 40.0% / 30.9%, snoops 12 / 12 | 39.8% / 31.0%, snoops 12 / 11 |
+| `snoop_fill_1` | 15 / 52 | 9 / 58 |
+| `rmw_snoop_lat_1` | 10 / 10 | 10 / 10 |
+| `go_snoop_r3_2` | 42 / 58 | 51 / 63 |
+| `snoop_burst_set_1` | not in the list | 47 / 113 |
+| `set_hit_stream_1` | not in the list | 0.25 lines per cycle |
 
 `stream_rd` prints where a read tracker's time goes (`perf read-tracker lifetime`, from the bound monitor
-`iny_perf_mon`). In `stream_rd_bw` the mean is 314 cycles: 14 waiting in S0, 28 from issue to allocation, 2.5 to the
-D2H Req, 263 for the host, 3 to the install and 3 to retire. The time to allocation is the misses that wait for a
-write tracker to take their dirty victim.
+`iny_perf_mon`) and the write-tracker and CQID occupancy. In `stream_rd_bw` the mean lifetime is 317 cycles: 14
+waiting in S0, 31 from issue to allocation, 2.6 to the D2H Req, 263 for the host, 3 to the install and 3 to retire.
+Of 56,768 misses, 2,472 waited for a write tracker (72 cycles each on average), so the write-tracker wait explains
+only about 3 of the 31 cycles to allocation. The write trackers average 52 busy of 80 and reach 80, and the write
+CQIDs average 46 of 64 and reach 64.
 
-`make synth` (ASAP7, slow corner, 2,353 ps clock, data pins only, ideal clock) on the full 1 MiB build:
+`make synth` (ASAP7, slow corner, 2,353 ps clock, data pins only, ideal clock) last completed on the full 1 MiB build
+of the previous release, before the changes below:
 
 | measure | result |
 | --- | --- |
-| cells | 834,931 (past 40,000, so `make pnr` must run at reduced size or unit by unit) |
+| cells | 834,931 (past 40,000, so `make pnr` runs unit by unit) |
 | area | 613,823 um2, RAM macros included |
 | RAM macros | 369 |
 | worst setup slack | -43 ps (total -7.9 ns) |
 | worst hold slack | -65 ps, before clock tree synthesis |
 
-The 20 worst paths run from the data-array write-enable register of a data bank, through the address select, to the
-address pins of the bank's 48 data-array macros. They are four gates deep and slow only because one unbuffered gate
-drives 48 macro pins. The flow's area script, needed because the speed script did not finish in an hour on this
-design, does not buffer high-fanout nets before placement.
+Its 20 worst paths ran from the data-array write-enable register of a data bank, through the address select, to the
+address pins of the bank's 48 data-array macros. The data array now sits behind `iny_sram_1p_reg`, which takes the
+request a cycle ahead and registers enable, write and address once per macro row, so each register drives one row
+of three macros. `make synth` has not completed on this release: one run was stopped before it finished, and the
+next stopped in the flow's memory check on the 80-entry write-tracker line array, which synthesis took for a RAM
+(now a packed array). Its slack is therefore not measured.
 
-`make test` also runs the scoreboard self-test (93 cases) and the tag pipeline unit testbench (15 tests). `make rumur`
-(outside CI) runs the protocol model (1,302,399 states, 186 s on a loaded machine) and the pipeline model (1,115,305
+Cells per unit from `scripts/unit_cells.sh` (Yosys generic `synth -flatten` of each unit alone, generic gates rather
+than ASAP7 cells, the same recipe before and after), on the previous release and on the RTL of the timing and gate
+count changes alone. The `iny_axi_in` figures come from the same recipe on the AXI port change alone.
+
+| unit | before | after |
+| --- | --- | --- |
+| `iny_axi_in` (one port) | 36,136 | 23,425 (register files for the beat walk, no per-slot reads in the ID selects) |
+| `iny_mshr_bank` | 30,682 | 24,578 |
+| `iny_snp` | 53,801 | 20,808 |
+| `iny_ord` | 23,079 | 18,518 |
+| `iny_data_bank` | 32,039 | 32,285 |
+| top-level sum | 734,602 | 675,117 (without the `iny_axi_in` and write-tracker changes) |
+
+The write trackers were split into `iny_wb`, `iny_wb_issue` and `iny_wb_retire`. With Yosys and ABC mapped to the
+ASAP7 slow-corner libraries (not the flow), `iny_wb_issue` is 18,548 cells, `iny_wb_retire` 9,387 and `iny_wb` alone
+about 53,900, over the 50,000 that one unit layout is meant to hold.
+
+`make pnr` lays out one unit at a time on the 256 KiB build with full-size trackers, because the whole block is far
+past what one machine routes (about 60,000 ASAP7 cells take 18 GB). Every unit uses `syn/unit.mk` and
+`syn/unit.sdc`, with maximum input and output delays of 30% of the period on every unit port, so a register-to-port
+or port-to-register path has 70% of the cycle and a path straight through a unit 40%. The paths between units are
+timed whole by `make synth`. The report prints cells, area, macros, setup and hold slack at WC and BC, DRC count,
+unrouted nets and run time per unit, and fails a unit whose report is missing or unparsed.
+
+No unit has been routed yet. The runs so far, on the stated RTL:
+
+| unit | run | result |
+| --- | --- | --- |
+| `iny_ord` (previous release) | 50% port budgets | stopped in the repair after clock tree synthesis at -192 ps, on a path from an input through one gate to an output, which half a cycle on each side leaves no time for |
+| `iny_ord` (previous release) | 30% port budgets | reached global routing, then stopped after 45 minutes of repair at -46 ps (total -104 ns) on the old hit-count registers, which this release rewrote |
+| `iny_d2h_arb` | 30% budgets | pin placement failed: 2,473 pins need a die perimeter of 237 um, and 30% utilization gives 186 um. The core margin is now sized from the pin count (`syn/unit_margin.py`) |
+| `iny_d2h_arb` | with the margin | hold repair after clock tree synthesis stopped at its buffer limit (1,292 buffers, -105 ps left), because a 20 ps minimum input delay left every port-to-register path a whole clock tree short. The minimum input delay is now 10% of the period |
+| `iny_d2h_arb` | with both fixes | after clock tree synthesis 6,448 cells, setup slack +294 ps and hold slack +2 ps at WC. Detailed routing was still running when this release was cut (246 violations after its first repair pass), so the unit has no row in the `make pnr` table yet |
+
+`make test` also runs the scoreboard self-test (97 cases) and the tag pipeline unit testbench (15 tests). With the
+96 top-level tests that pass it counts 208, and a 97th top-level test, `illegal_drop_1`, is a listed known failure.
+`make rumur` (outside CI) runs the protocol model (1,302,399 states, 186 s on a loaded machine) and the pipeline model (1,115,305
 states, 182 s, and 53,831 states, 10 s for its liveness pass on two lines) clean.
+
+### Coverage and proofs
+
+`make coverage` on this release: 99.4% of lines (1,535 of 1,545) and 99.0% of branches (1,167 of 1,179) of
+`rtl/core`, `rtl/lib` and `rtl/mem`, with 11 points excluded in `dv/coverage/exclusions.txt` (if arms whose body is a
+`return`, which Verilator 5.052 never counts, and default arms of cases over a full enumeration), and all 62 cover
+points of the test plan hit. Per file:
+
+| file | lines | branches | excluded points |
+| --- | --- | --- | --- |
+| `core/iny_axi_burst.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_axi_burst_lines.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_axi_in.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_axi_in_rd.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_axi_in_wr.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_clflush.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_d2h_arb.sv` | 100.0% | 98.0% | 0 |
+| `core/iny_data.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_data_bank.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_h2d_in.sv` | 100.0% | 98.7% | 7 |
+| `core/iny_maint.sv` | 99.4% | 97.0% | 0 |
+| `core/iny_maint_flush.sv` | 83.3% | 93.8% | 0 |
+| `core/iny_mshr.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_mshr_bank.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_ord.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_secded_dec.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_secded_enc.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_snp.sv` | 97.8% | 100.0% | 0 |
+| `core/iny_tag_arb.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_tag_bank.sv` | 100.0% | 90.0% | 0 |
+| `core/iny_tag_compare.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_tag_decide.sv` | 98.5% | 99.1% | 2 |
+| `core/iny_tag_lookup.sv` | 100.0% | 96.2% | 0 |
+| `core/iny_tag_plru.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_tag_replay.sv` | 100.0% | 100.0% | 2 |
+| `core/iny_tag_sweep.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_wb.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_wb_issue.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_wb_retire.sv` | 100.0% | 100.0% | 0 |
+| `lib/iny_err_merge.sv` | 100.0% | 100.0% | 0 |
+| `lib/iny_fifo.sv` | 100.0% | 100.0% | 0 |
+| `lib/iny_rr_arb.sv` | 100.0% | 100.0% | 0 |
+| `mem/iny_rf_1r1w.sv` | 100.0% | 100.0% | 0 |
+| `mem/iny_sram_1p.sv` | 100.0% | 100.0% | 0 |
+| `mem/iny_sram_1p_reg.sv` | 100.0% | 100.0% | 0 |
+
+The holes (a flush started with the link down, error-count saturation, the default arms of two state machines and
+a few branches of the tag pipeline) are listed by `make coverage` in `obj/vcov/holes.txt`.
+
+`make formal` proves, with SymbiYosys on the `INY_FORMAL` build, each property at unit level under the assumptions
+named in its harness:
+
+| property | unit | engine | result |
+| --- | --- | --- | --- |
+| read CQIDs freed once, never reused early | `iny_mshr_bank` | abc pdr | proved |
+| CLFlush and CacheFlushed CQIDs freed once | `iny_clflush` | abc pdr | proved |
+| Bogus exactly when data for the line left after the evict issued | `iny_wb` | smtbmc bitwuzla | bounded, 12 cycles |
+| write CQIDs bound at issue, freed once | `iny_wb` | smtbmc bitwuzla | bounded, 12 cycles |
+| a lone snoop answered within 15 cycles of acceptance | `iny_snp` | smtbmc bitwuzla | bounded, 24 cycles |
+| every replay entry written is read out once | `iny_tag_replay` | smtbmc bitwuzla | bounded, 20 cycles |
+
+Each unit also has a cover task that reaches the case the property is about. The same properties run as concurrent
+assertions in `rtl/chk/iny_prop_*.sv` in every simulation. `doc/test_plan.rst` lists the assumptions.
 
 ### Mutants
 
@@ -153,7 +281,16 @@ cycle watchdog). A survivor without a waiver in the table fails the target, and 
 time-out and a row whose old text is gone. No row is waived. `.ci/run` runs `make mutants` after the test command.
 
 The mutant builds compile the design at `-O0` and reuse one `-O1` compile of the harness, model and Verilator
-runtime. A row took 104 to 216 s to build and up to 74 s to run on a loaded machine.
+runtime. ccache was tried on two rows in turn and served none of the second row's design objects from the first (only the
+harness objects hit), so it is not used.
+
+Rows m01 and m18 left the table in this release because their lines are gone (the snoop fields moved to a register
+file and the write trackers were split), and m34 (a pull taken after its GO, `iny_wb`) and m35 (a register-file
+write mask of zero, `iny_wb_retire`) were drawn in their place. m34 is killed by the cycle watchdog in
+`rw_many_sets_3` and m35 by an assertion of `iny_ord_chk` in `rw_many_sets_2`. A run of all 33 rows on this
+release's RTL before its last two changes (the packed write-tracker line array and the logged line of busy read
+trackers) killed every row, 4 rows at a time, each row taking 151 to 376 s to build and up to 109 s to run on a
+loaded machine. `.ci/run` on the final RTL killed all 33 again.
 
 Rows m09, m21 and p01 left the table because their lines changed (the merged eviction path, the read-tracker
 timeouts and the per-ID read return), and m32 and m33 were drawn in their place. m32 (an install counted as a weak
@@ -167,22 +304,32 @@ the tests first drawn cannot reach the faults.
 
 | item | reason |
 | --- | --- |
-| Streaming reads at 91.3% against 92% (`stream_rd_bw`) | After the cache fills, the host's GO-M answers make a quarter of the victims dirty. Their DirtyEvicts hold write trackers for a host round trip, and misses wait about 28 cycles on average for a write tracker before allocation (`perf read-tracker lifetime`). Two rounds of latency cuts on the read-tracker path and the per-bank issue queues reached 92.0% at best. A victim buffer or write trackers kept for victims were not built. |
-| Mixed load, D2H half (target 80%) | Not reachable: 64 write trackers bound D2H write data to 0.27 lines per cycle at the 550 ns mean write answer and 0.75 at 200 ns (Little's law, design review R9). Measured 21.4% and 30.8%. |
-| Mixed load, H2D half (target 80%) | Bounded by the same trackers in `mixed_bw`, because each fill with a dirty victim needs one (measured 40.7%). `mixed_wr_200` reaches 39.2% with its bound far higher, and what limits it has not been traced. |
-| Snoop latency in `go_snoop_r3_2`: 38 cycles with no fill pending, 99.9th percentile 66 | The forwarding removed the set stall, but 147 snoops with no fill pending stay over the specified bound although they meet its arrival condition. They have not been traced. One suspect is the single D2H Rsp output, which the bound does not count when several banks answer in one cycle. The 99.9th percentile was 58 cycles with the set stall. |
-| Same-set forwarding timing | The op in S2 takes this cycle's S3 write, so the S3 decision feeds the S2 tag compare, victim choice and write-tracker request. `make synth` has not been run on it. |
-| Snoop bound check of the harness | The harness counts as ahead of a snoop every snoop of its bank accepted and not answered, parked ones included, so its arrival condition is conservative. It cannot see the data-queue credits the bound assumes, and it only reports the snoops over the bound without failing the test. |
+| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 21.6% against a bound of 26.9% in `mixed_bw`, and 31.0% against 65.7% in `mixed_wr_200`, where D2H runs at the rate of the weak-write cap (32 trackers over a 103-cycle answer) rather than at the CQID bound. |
+| Mixed load, H2D half (target 80%) | Measured 40.7% and 41.3% against bounds above 100%. Traced in `mixed_wr_200`: weak writes over WEAK_WRITE_CAP park until any write tracker retires, and most retires free no weak slot, so each such write replays about 12 times. Replays take 0.57 of each bank's S0 slots per cycle, port operations back up and AR is held back. Read trackers are not the limit (105 of 256 busy). Waking weak-write waiters only when a weak slot frees was not built. |
+| Snoop latency in `go_snoop_r3_2`: 38 cycles with no fill pending, 99.9th percentile 66 | Two attempts: snoop priority (51 / 63), then same-set forwarding (38 / 66); the best figures are 38 with no fill pending (this release) and 58 at the 99.9th percentile (the previous release). Traced: over the 180 snoops with no fill pending above 16 cycles, 14.5 cycles on average (29 at worst) are spent waiting for the single D2H Rsp output, which four banks share and which picks trackers round robin by index, so younger snoops pass older ones. 146 of the 147 snoops over the specified bound would meet it without that wait, and the bound does not count responses of other banks. An oldest-first response pick and a bound over all banks were not built. |
+| Same-set forwarding timing | The operation in S2 takes this cycle's S3 write, so the S3 decision feeds the S2 tag compare, victim choice and write-tracker request, and S2 compares the line of every tracker allocated in S3 against its own. `make synth` has not measured it. |
+| Tag pipeline tests not written | A read one cycle behind the replay of its line (review row R14), and a same-set snoop around an ownership-write hit and around a snoop state change (R15), have no directed test. The model covers both. |
+| Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
+| Snoop bound check of the harness | The harness counts as ahead of a snoop every snoop of its bank accepted and not answered, parked ones included, so its arrival condition is conservative. It cannot see the data-queue credits the bound assumes, and it reports the snoops over the bound without failing the test. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. |
-| Link epoch | Operations accepted before a link-down fail by a one-bit link epoch, so an operation held in its port through two link-downs in a row would be served. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
-| Write-tracker timeouts in bulk | Timeout answers share the write trackers' two retire lanes, so if 32 trackers of one half time out on one tick, the last answer can come later than 8 x TIMEOUT_TICK + 16 cycles. |
-| PROTOCOL errors from the H2D demultiplexer | They log address 0 even when the CQID names a busy tracker. |
-| ERR_COUNT1 under an error storm | Uncorrectable ECC events wait in a 4-bit counter per bank, so a sustained double-bit storm in several banks can undercount. |
+| Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The read-tracker case (256 on one tick) was not analysed. |
+| Possible hang after an illegal H2D message to a busy read tracker | Found by reading the merged RTL, not by a test. While the H2D demultiplexer looks up the line of such a tracker it holds read-tracker allocation in every bank for a few cycles. A miss that reaches S3 in that window parks until a read tracker of its bank retires, so in a bank with no busy read tracker it waits forever. It needs a host that breaks the protocol. Waking those waits when allocation reopens, or reading the line copy at the check instead of holding allocation, was not built. |
+| Illegal H2D messages to busy read trackers | To log the tracker's line, the H2D demultiplexer reads a copy of the read-tracker lines after the drop and holds read-tracker allocation in every bank until the read. A host that keeps sending illegal messages to busy read trackers therefore holds allocation back for as long as it does so. No test reaches the retire-and-reuse race that the hold prevents, and no test sends an illegal message to a busy CLFlush tracker. `iny_h2d_in.sv` is 609 lines, near the split guideline. |
+| First-error record for ties of one class | The specification says that the lower class wins when two errors meet in one cycle, but not which of several errors of one class (TIMEOUT on one tick, DIRTY_LOST at recovery) is recorded. The tests accept any of them. |
+| GO_WritePull_Drop for a free CQID | It could be read as ILLEGAL_DROP or as ILLEGAL_MESSAGE, and no test sends it. |
+| `illegal_drop_1` (listed known failure) | The host model keeps the line of a request whose answer it stopped sending open until link recovery, so the read of the line after the illegal drop is reported as a second request on an open line. The drop itself is checked: SLVERR and one ILLEGAL_DROP. |
+| Scoreboard and link-downs | The scoreboard does not flag OKAY for an operation accepted before a link-down. Only `link_down_twice_1` checks it. |
 | Fill reuse | A reused read tracker's request waits until the data bank has read the old fill entry. This relies on every normal install with data reading its fill entry, which an assertion checks. |
-| Timing | `make synth` gives -43 ps worst setup slack, on the data-array address nets that fan out to 48 macros without buffers. They were not restructured in the RTL, and the one synthesis run took 45 minutes. Hold is -65 ps with an ideal clock. |
-| `make pnr` | Not built. The full build is 834,931 cells, past what routes in one run, so layout must run unit by unit or at reduced size. |
-| CI run length | The last `.ci/run` on a clean clone took about 65 minutes on an 8-core machine shared with other builds: 24 minutes for lint, test and elab, then 43 minutes for `make mutants` with 2 jobs. This is over the hour aimed at, and the mutant builds are most of it. |
-| `make coverage`, `make formal` | Not built as make targets. Each fails with a plain message. |
+| Data-array reads | The head of a data bank's queue is read from the array a cycle ahead, and read again every cycle it waits, which costs read power that has not been measured. |
+| `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
+| Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb` reads UQIDs and tracker fields 80-to-1 per retire lane, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. |
+| `iny_wb` size | About 53,900 cells by a Yosys and ABC estimate, over the 50,000 a unit layout is meant to hold. The line CAM would move into a module of its own. |
+| Timing | `make synth` has not completed on this release (see above), so the setup and hold slack of the full build are not measured. |
+| `make pnr` | The flow and report are built, but no unit has reached routing yet (see above). |
+| Netlist checks | The synthesized 256 KiB netlist has not been run in the harness, and no gate-level simulation from X in Icarus has been built. |
+| CI run length | 53 minutes on 8 cores, against the half hour aimed at, and at least 95 minutes on 2 cores by its CPU time, close to the 120-minute limit; no 2-core run was made. The mutant rows (20 minutes, each a full Verilator build) and the two coverage builds are most of it, and the instrumented tag unit testbench build alone holds `make coverage` for about 8 minutes. |
+| Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
+| Formal proofs | Four of the six proofs are bounded (12 to 24 cycles). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
 | `iny_perf_mon` | It reaches the tag banks' replay ports by hierarchical name and assumes four banks. Its means cover the whole run, not the bandwidth window. |
 | Synthesis front end | The flow's `--keep-hierarchy` read of this yosys-slang drops real drivers of interface-array modport outputs, so `syn/canonicalize.tcl` reads the design again, flat, through the flow's own canonicalize hook. |
