@@ -326,7 +326,7 @@ the tests first drawn cannot reach the faults.
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb` reads UQIDs and tracker fields 80-to-1 per retire lane, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. |
 | `iny_wb` size | About 53,900 cells by a Yosys and ABC estimate, over the 50,000 a unit layout is meant to hold. The line CAM would move into a module of its own. |
 | Timing | `make synth` has not completed on this release (see above), so the setup and hold slack of the full build are not measured. |
-| `make pnr` | The flow and report are built, but no unit has reached routing yet (see above). |
+| `make pnr` | The flow and report are built, but no unit has finished routing yet (see above), so the per-unit table has no passing row. |
 | Netlist checks | The synthesized 256 KiB netlist has not been run in the harness, and no gate-level simulation from X in Icarus has been built. |
 | CI run length | 53 minutes on 8 cores, against the half hour aimed at, and at least 95 minutes on 2 cores by its CPU time, close to the 120-minute limit; no 2-core run was made. The mutant rows (20 minutes, each a full Verilator build) and the two coverage builds are most of it, and the instrumented tag unit testbench build alone holds `make coverage` for about 8 minutes. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
