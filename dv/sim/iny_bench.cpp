@@ -444,3 +444,15 @@ void Bench::check_csrs(bool after_recovery) {
 void Bench::final_check() {
   scoreboard.final_check([this](uint64_t line, uint8_t *out) { host.line(line, out); });
 }
+
+bool engines_idle(Bench &b) {
+  for (const auto &engine : b.engines)
+    if (!engine->idle()) return false;
+  return true;
+}
+
+bool all_idle(Bench &b) {
+  for (const auto &engine : b.engines)
+    if (!engine->idle()) return false;
+  return b.host.idle();
+}

@@ -95,4 +95,8 @@ class Bench {
   uint64_t traced_pins_ = ~0ull;
 };
 
+// Every engine has finished its bursts, and the host too for all_idle.
+bool all_idle(Bench &b);
+bool engines_idle(Bench &b);
+
 #endif

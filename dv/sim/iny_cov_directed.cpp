@@ -10,12 +10,6 @@ namespace {
 
 constexpr int kSnoopTrackers = 64;  // snoop trackers of the specification's resource table
 
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
 const LinkEvent *find_request(const HostModel &h, size_t from, uint64_t line) {
   for (size_t i = from; i < h.events.size(); ++i)
     if (h.events[i].channel == Link::D2hReq && h.events[i].line == line) return &h.events[i];

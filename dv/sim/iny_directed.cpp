@@ -14,18 +14,6 @@ namespace {
 
 
 // WAITS AND LOOK-UPS
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
-bool engines_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return true;
-}
-
 void release_all(Bench &b) {
   b.host.knobs.hold_answers = false;
   b.host.knobs.hold_req_credits = false;

@@ -212,12 +212,6 @@ const LinkEvent *wait_event(Bench &b, size_t from, Link channel, uint64_t line, 
   return e;
 }
 
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
 bool settle(Bench &b, const char *what) { return b.run_until([&] { return all_idle(b); }, 20000, what); }
 
 // TEST FRAME

@@ -65,12 +65,6 @@ AxiBurst read_line(uint64_t line, int id) {
   return burst;
 }
 
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
 }  // namespace
 
 // LONG INCR WRITES

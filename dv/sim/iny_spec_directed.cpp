@@ -208,18 +208,6 @@ const char *rsp_name(uint32_t op) {
 uint64_t fresh(uint64_t group, int n) { return bank_line(group, n % 4, n / 4 % 64, n / 256); }
 
 // STEPS
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
-bool engines_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return true;
-}
-
 void release_all(Bench &b) {
   HostKnobs &k = b.host.knobs;
   k.hold_answers = k.hold_req_credits = k.hold_writes = false;

@@ -7,12 +7,6 @@
 
 namespace {
 
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
 uint64_t r_total(Bench &b) {
   uint64_t r = 0;
   for (const auto &engine : b.engines) r += engine->stats.r;

@@ -126,12 +126,6 @@ const LinkEvent *find_request(const HostModel &h, size_t from, uint64_t line, ui
   return nullptr;
 }
 
-bool all_idle(Bench &b) {
-  for (const auto &engine : b.engines)
-    if (!engine->idle()) return false;
-  return b.host.idle();
-}
-
 void merge(uint8_t *line, const WriteBeat &beat) {
   for (int i = 0; i < kLineBytes; ++i)
     if (beat.strb >> i & 1) line[i] = beat.data[i];
