@@ -554,6 +554,13 @@ void HostModel::abandon(uint32_t cqid, uint32_t uqid) {
   }
 }
 
+// The block retires whatever tracker holds the CQID of a GO_WritePull_Drop, legal or not, so a raw drop closes
+// the request and frees its line for the next one. A pull already sent still owes its data.
+void HostModel::retire_on_drop(uint32_t cqid) {
+  if (cqid >= requests_.size() || !requests_[cqid].busy) return;
+  release(cqid);
+}
+
 void HostModel::release_delayed(uint64_t cycle) {
   std::stable_sort(delayed_.begin(), delayed_.end(),
                    [](const Delayed &a, const Delayed &b) { return a.at < b.at; });
@@ -919,7 +926,10 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
                 lane, msg.opcode, msg.cqid, msg.go_state, msg.uqid);
       note(cycle, Link::H2dRsp, msg.opcode, msg.cqid,
            msg.cqid < requests_.size() ? requests_[msg.cqid].line : 0);
-      if (!msg.extra) on_h2d_rsp(msg, cycle);
+      if (!msg.extra)
+        on_h2d_rsp(msg, cycle);
+      else if (msg.opcode == iny::h2d_rsp::GO_WritePull_Drop)
+        retire_on_drop(msg.cqid);
     }
     rsp_shown_ = 0;
   }
