@@ -76,6 +76,14 @@ Traffic and bandwidth
    * - ``wo_fence_3``, ``_4``
      - Weak packet writes, then a descriptor on an ordered ID.
      - Ordered IDs
+   * - ``set_stream_1``, ``_2``
+     - Four ports at full rate with every class on 24 lines of one set,
+       with snoops of the same lines.
+     - Where requests meet
+   * - ``set_hit_stream_1``
+     - Reads that hit 16 lines of one set from four ports return one line
+       per cycle.
+     - Targets
 
 Snoops and races
 ----------------
@@ -112,6 +120,23 @@ Snoops and races
    * - ``rmw_snoop_lat_1``
      - Snoop latency beside partial ownership writes hitting M lines.
      - Targets
+   * - ``snoop_burst_set_1``
+     - Fills of one set snooped at their GO, beside snoops of cached lines
+       of the set (design review R16).
+     - Snoop latency
+   * - ``park_chain_read_1``, ``_2``
+     - A read of a line 0 to 4 cycles behind a write parked on the
+       DirtyEvict of that line, and a read from 2 cycles before to 14
+       cycles after the GO_WritePull that lets the parked chain replay
+       (design review R14).
+     - Where requests meet
+   * - ``snoop_own_hit_1`` to ``_3``
+     - In every cycle from 4 before to 6 after an ownership-write hit on X
+       in E: a snoop of X, a snoop of Y in the same set, or a read miss of
+       the set whose next victim is X. Also a snoop of X around a snoop
+       that changes the state of Y. X and Y are written and read again
+       afterwards (design review R15).
+     - Where requests meet, Snoops
 
 Errors and timeouts
 -------------------
@@ -177,6 +202,15 @@ Errors and timeouts
        request, and H2D Data for a write tracker, sent to busy trackers. Each
        is logged with the tracker's CQID and line, and both requests then
        complete.
+     - Illegal and late messages, Error classes
+   * - ``illegal_busy_read_1`` to ``_3``,
+       ``illegal_busy_clflush_1`` to ``_3``
+     - An H2D Rsp that a held RdAny, or a held CLFlush, does not allow,
+       with one operation into each bank from 2 cycles before to 8 cycles
+       after it: read misses, ownership writes that miss or hit E, strong
+       and weak write misses. Every operation completes while the tracker
+       waits, and the message is logged once with the tracker's CQID and
+       line.
      - Illegal and late messages, Error classes
 
 Maintenance, registers and recovery
@@ -269,6 +303,15 @@ Req credits at zero, so that write trackers wait without a CQID.
        answer within the bound, SLVERR exactly for the victims. Each dirty
        line reaches the host once when the host answers again.
      - Timeouts
+   * - ``wr_cqids_held_1``
+     - Every write CQID held by an orphan. Strong writes and a DirtyEvict
+       in spare trackers time out from allocation with ID 4095, and each is
+       sent once after the late answers.
+     - Timeouts
+   * - ``wr_timeout_bulk_1``
+     - Every write tracker times out on one tick, each answer within the
+       widened bound.
+     - Timeouts
 
 Tag pipeline unit tests
 =======================
@@ -292,6 +335,12 @@ trackers around them.
      - Set hazards, snoop decisions per state, hits behind a miss.
    * - ``parked_chain_order``
      - Three operations parked on one line leave in arrival order.
+   * - ``r14_snoop_behind_install``, ``r14_read_behind_install``
+     - A SnpInv or a read of a line from two cycles before to five after
+       its install (design review R14).
+   * - ``r15_own_write_victim``
+     - A same-set read miss from two cycles before to three after an
+       ownership-write hit on the next victim (design review R15).
    * - ``sweep_lost_lines``
      - The recovery sweep reports every M line it clears.
 

@@ -13,6 +13,7 @@
 #include "iny_spec_directed.h"
 #include "iny_wb_directed.h"
 #include "iny_tag_directed.h"
+#include "iny_ver_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -562,6 +563,8 @@ void setup_err_only(Context &, Bench &b) { setup_err_directed(b); }
 
 void setup_spec_only(Context &, Bench &b) { setup_spec_directed(b); }
 
+void setup_ver_only(Context &, Bench &b) { setup_ver_directed(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -723,6 +726,14 @@ const std::vector<Scenario> &scenarios() {
        directed(body_illegal_drop)},
       {"illegal_opcode", "H2D Rsp opcode 7 for a busy write tracker", 0, 0.0, nullptr, setup_err_only,
        directed(body_illegal_opcode)},
+      {"illegal_busy_read", "illegal H2D Rsp for a held RdAny beside operations into every bank", 0, 0.0, nullptr,
+       setup_ver_only, directed(body_illegal_busy_read)},
+      {"illegal_busy_clflush", "illegal H2D Rsp for a held CLFlush beside operations into every bank", 0, 0.0,
+       nullptr, setup_ver_only, directed(body_illegal_busy_clflush)},
+      {"park_chain_read", "reads of a line behind writes parked on its DirtyEvict, around the replay", 0, 0.0,
+       nullptr, setup_ver_only, directed(body_park_chain_read)},
+      {"snoop_own_hit", "snoops and a same-set miss around an ownership-write hit, and snoop behind snoop", 0, 0.0,
+       nullptr, setup_ver_only, directed(body_snoop_own_hit)},
   };
   return table;
 }
