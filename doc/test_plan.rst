@@ -131,7 +131,7 @@ Snoops and races
        (design review R14).
      - Where requests meet
    * - ``snoop_own_hit_1`` to ``_3``
-     - In every cycle from 4 before to 6 after an ownership-write hit on X
+     - In every cycle from 4 before to 10 after an ownership-write hit on X
        in E: a snoop of X, a snoop of Y in the same set, or a read miss of
        the set whose next victim is X. Also a snoop of X around a snoop
        that changes the state of Y. X and Y are written and read again
@@ -206,7 +206,7 @@ Errors and timeouts
    * - ``illegal_busy_read_1`` to ``_3``,
        ``illegal_busy_clflush_1`` to ``_3``
      - An H2D Rsp that a held RdAny, or a held CLFlush, does not allow,
-       with one operation into each bank from 2 cycles before to 8 cycles
+       with one operation into each bank from 8 cycles before to 8 cycles
        after it: read misses, ownership writes that miss or hit E, strong
        and weak write misses. Every operation completes while the tracker
        waits, and the message is logged once with the tracker's CQID and
@@ -482,6 +482,12 @@ specification.
      - H2D Rsp opcode 7 for a busy write tracker: dropped, one
        ILLEGAL_MESSAGE, and the write completes on its real answer.
      - Illegal and late messages
+   * - ``illegal_drop_kinds_1``
+     - GO_WritePull_Drop in place of the answer to a WOWrInvF, a
+       DirtyEvict, a RdAny and a CLFlush: one ILLEGAL_DROP each with the
+       CQID and line, no data, SLVERR for the weak and flush writes, and a
+       new request for the line afterwards.
+     - Illegal and late messages, Error classes
 
 Formal proofs
 =============

@@ -734,6 +734,8 @@ const std::vector<Scenario> &scenarios() {
        nullptr, setup_ver_only, directed(body_park_chain_read)},
       {"snoop_own_hit", "snoops and a same-set miss around an ownership-write hit, and snoop behind snoop", 0, 0.0,
        nullptr, setup_ver_only, directed(body_snoop_own_hit)},
+      {"illegal_drop_kinds", "GO_WritePull_Drop answering a WOWrInvF, a DirtyEvict and a CLFlush", 0, 0.0, nullptr,
+       setup_ver_only, directed(body_illegal_drop_kinds)},
   };
   return table;
 }

@@ -698,6 +698,90 @@ bool snoop_round(Bench &b, Frame &f, Rng &rng, int round, int which, int offset,
   return !b.failed();
 }
 
+// ILLEGAL DROPS
+enum DropCase : int { kDropWeak, kDropEvict, kDropRead, kDropFlush, kDropCases };
+
+const char *drop_case_name(int c) {
+  static const char *names[] = {"WOWrInvF of a full weak write", "DirtyEvict ahead of a full strong write",
+                                "RdAny of a read miss", "CLFlush of a flush write"};
+  return names[c];
+}
+
+constexpr uint64_t kGroupDrop = 0x70;
+
+// One request of X held at the host and answered GO_WritePull_Drop instead. The drop must be logged once as
+// ILLEGAL_DROP with the CQID and line, no data may leave for it, the write it belongs to must complete with
+// SLVERR, and X must take a new request afterwards.
+bool drop_round(Bench &b, Frame &f, Rng &rng, int round, int which) {
+  HostModel &h = b.host;
+  const uint64_t x = bank_line(kGroupDrop, round % 4, round % 64, 0);
+  AxiEngine &port = *b.engines[round % kPorts];
+  uint32_t expected_op = iny::d2h_req::WOWrInvF;
+  AxiBurst write;
+  if (which == kDropEvict) {
+    h.knobs.go_m = 0.0;
+    port.push(line_burst(rng, true, x, 1, 1, 0));
+    if (!b.run_until([&] { return all_idle(b); }, 20000, "the ownership write that makes X M")) return false;
+    expected_op = iny::d2h_req::DirtyEvict;
+    write = line_burst(rng, true, x, 1, 2, 2);
+  } else if (which == kDropRead) {
+    expected_op = iny::d2h_req::RdAny;
+    write = read_burst(x, 2);
+  } else if (which == kDropFlush) {
+    expected_op = iny::d2h_req::CLFlush;
+    write = line_burst(rng, true, x, 1, 2, 3);
+  } else {
+    write = line_burst(rng, true, x, 1, 2, 1);
+  }
+
+  const size_t from = h.events.size();
+  const size_t ops_from = f.probe.ops.size();
+  h.knobs.hold_answers = true;
+  port.push(write);
+  const LinkEvent *request = nullptr;
+  if (!b.run_until([&] { return (request = first_event(h, from, Link::D2hReq, x)) != nullptr; }, 3000,
+                   "the request of X"))
+    return false;
+  if (request->opcode != expected_op)
+    FAIL(b, "%s: line 0x%llx sent opcode %u, expected %u", drop_case_name(which), static_cast<unsigned long long>(x),
+         request->opcode, expected_op);
+  const uint32_t cqid = request->id;
+  b.run(16);
+  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
+  f.log.clear_first();
+  const size_t drop_from = h.events.size();
+  h.send_raw_rsp(iny::h2d_rsp::GO_WritePull_Drop, cqid, iny::go_state::I, 0);
+  if (!b.run_until([&] { return rsp_for(h, drop_from, cqid) != nullptr; }, 200, "the GO_WritePull_Drop"))
+    return false;
+  f.log.event(err_class::IllegalDrop, rsp_for(h, drop_from, cqid)->cycle, cqid, false, x);
+  b.run(40);
+  expect_log(b, f.log, drop_case_name(which));
+
+  release_all(b);
+  if (!b.run_until([&] { return all_idle(b); }, 20000, "the write after the drop")) return false;
+  const Op *op = f.probe.find(ops_from, which != kDropRead, x);
+  if (which == kDropRead && (!op || !op->answered))
+    FAIL(b, "%s: the read of line 0x%llx not answered", drop_case_name(which), static_cast<unsigned long long>(x));
+  if (which != kDropEvict && which != kDropRead && (!op || !op->answered || op->resp != iny::axi_resp::SLVERR))
+    FAIL(b, "%s: the write of line 0x%llx %s, expected SLVERR", drop_case_name(which),
+         static_cast<unsigned long long>(x), op && op->answered ? "answered OKAY" : "not answered");
+  for (const LinkEvent *data : events_of(h, drop_from, Link::D2hData, x, 0))
+    if (which != kDropEvict || data->cycle < drop_from)
+      FAIL(b, "%s: pull data for line 0x%llx after the drop", drop_case_name(which), static_cast<unsigned long long>(x));
+  if (which == kDropEvict && events_of(h, from, Link::D2hReq, x, iny::d2h_req::ItoMWr).size() != 1)
+    FAIL(b, "%s: the strong write of line 0x%llx sent %zu ItoMWr, expected one", drop_case_name(which),
+         static_cast<unsigned long long>(x), events_of(h, from, Link::D2hReq, x, iny::d2h_req::ItoMWr).size());
+
+  // X takes a new request
+  const size_t read_from = h.events.size();
+  b.engines[(round + 1) % kPorts]->push(read_burst(x, 3));
+  if (!b.run_until([&] { return all_idle(b); }, 20000, "the read after the drop")) return false;
+  if (events_of(h, read_from, Link::D2hReq, x, iny::d2h_req::RdAny).size() != 1)
+    FAIL(b, "%s: the read of line 0x%llx after the drop sent no RdAny", drop_case_name(which),
+         static_cast<unsigned long long>(x));
+  return !b.fatal();
+}
+
 }  // namespace
 
 // SETUP
@@ -712,7 +796,7 @@ void setup_ver_directed(Bench &b) {
 
 // ILLEGAL MESSAGES FOR A BUSY READ TRACKER
 // T is a RdAny whose answer is held. One H2D Rsp that a RdAny does not allow names its CQID, and one operation
-// goes into each bank (read misses, ownership writes that miss or hit E, strong and weak write misses) from 2
+// goes into each bank (read misses, ownership writes that miss or hit E, strong and weak write misses) from 8
 // cycles before to 8 cycles after the message. Every operation must complete with OKAY while T still waits, the
 // message must be logged once as ILLEGAL_MESSAGE with the CQID and line of T, and T must then complete on its
 // own answer.
@@ -766,6 +850,23 @@ bool body_snoop_own_hit(Bench &b, Rng &rng) {
            static_cast<long long>(st.offset[which].high));
   printf("%s: the snoop of X saw the write in %d of %d rounds, the miss took X ahead of the write in %d of %d\n",
          g_test, st.write_first, st.rounds[kSnoopSameLine], st.x_evicted, st.rounds[kMissSameSet]);
+  expect_log(b, f.log, "at the end");
+  return wrap_up(b, f);
+}
+
+// ILLEGAL DROPS OF OTHER REQUESTS
+// GO_WritePull_Drop in place of the answer to a WOWrInvF, a DirtyEvict and a CLFlush. Each is logged once as
+// ILLEGAL_DROP with its CQID and line, no data leaves for it, the weak and flush writes complete with SLVERR, and
+// the line then takes a new request. For the DirtyEvict the strong write behind it still sends its ItoMWr, and the
+// scoreboard judges its answer and the lost line.
+bool body_illegal_drop_kinds(Bench &b, Rng &rng) {
+  Frame f;
+  begin(b, f, "illegal_drop_kinds");
+  int round = 0;
+  for (int which = 0; which < kDropCases; ++which)
+    for (int repeat = 0; repeat < 2; ++repeat)
+      if (!drop_round(b, f, rng, round++, which)) return false;
+  printf("%s: %d drops\n", g_test, round);
   expect_log(b, f.log, "at the end");
   return wrap_up(b, f);
 }

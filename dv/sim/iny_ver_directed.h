@@ -11,5 +11,6 @@ bool body_illegal_busy_read(Bench &b, Rng &rng);
 bool body_illegal_busy_clflush(Bench &b, Rng &rng);
 bool body_park_chain_read(Bench &b, Rng &rng);
 bool body_snoop_own_hit(Bench &b, Rng &rng);
+bool body_illegal_drop_kinds(Bench &b, Rng &rng);
 
 #endif
