@@ -482,7 +482,7 @@ specification.
      - H2D Rsp opcode 7 for a busy write tracker: dropped, one
        ILLEGAL_MESSAGE, and the write completes on its real answer.
      - Illegal and late messages
-   * - ``illegal_drop_kinds_1``
+   * - ``illegal_drop_kinds_1``, ``_3``
      - GO_WritePull_Drop in place of the answer to a WOWrInvF, a
        DirtyEvict, a RdAny and a CLFlush: one ILLEGAL_DROP each with the
        CQID and line, no data, SLVERR for the weak and flush writes, and a

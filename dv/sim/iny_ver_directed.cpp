@@ -862,10 +862,15 @@ bool body_snoop_own_hit(Bench &b, Rng &rng) {
 bool body_illegal_drop_kinds(Bench &b, Rng &rng) {
   Frame f;
   begin(b, f, "illegal_drop_kinds");
+  // A tracker left waiting by the drop stops the run, so the seed picks which of the last two goes first.
+  const bool flush_first = rng.chance(0.5);
   int round = 0;
-  for (int which = 0; which < kDropCases; ++which)
+  for (int n = 0; n < kDropCases; ++n) {
+    int which = n;
+    if (flush_first && n >= kDropRead) which = n == kDropRead ? kDropFlush : kDropRead;
     for (int repeat = 0; repeat < 2; ++repeat)
       if (!drop_round(b, f, rng, round++, which)) return false;
+  }
   printf("%s: %d drops\n", g_test, round);
   expect_log(b, f.log, "at the end");
   return wrap_up(b, f);
