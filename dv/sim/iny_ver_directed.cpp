@@ -765,9 +765,12 @@ bool drop_round(Bench &b, Frame &f, Rng &rng, int round, int which) {
   if (which != kDropEvict && which != kDropRead && (!op || !op->answered || op->resp != iny::axi_resp::SLVERR))
     FAIL(b, "%s: the write of line 0x%llx %s, expected SLVERR", drop_case_name(which),
          static_cast<unsigned long long>(x), op && op->answered ? "answered OKAY" : "not answered");
-  for (const LinkEvent *data : events_of(h, drop_from, Link::D2hData, x, 0))
-    if (which != kDropEvict || data->cycle < drop_from)
-      FAIL(b, "%s: pull data for line 0x%llx after the drop", drop_case_name(which), static_cast<unsigned long long>(x));
+  // only the ItoMWr behind a dropped DirtyEvict sends data
+  const size_t pulls = events_of(h, drop_from, Link::D2hData, x, 0).size();
+  const size_t allowed = which == kDropEvict ? 1 : 0;
+  if (pulls != allowed)
+    FAIL(b, "%s: %zu pull data messages for line 0x%llx after the drop, expected %zu", drop_case_name(which), pulls,
+         static_cast<unsigned long long>(x), allowed);
   if (which == kDropEvict && events_of(h, from, Link::D2hReq, x, iny::d2h_req::ItoMWr).size() != 1)
     FAIL(b, "%s: the strong write of line 0x%llx sent %zu ItoMWr, expected one", drop_case_name(which),
          static_cast<unsigned long long>(x), events_of(h, from, Link::D2hReq, x, iny::d2h_req::ItoMWr).size());
