@@ -270,6 +270,65 @@ Req credits at zero, so that write trackers wait without a CQID.
        line reaches the host once when the host answers again.
      - Timeouts
 
+Races at resource limits
+------------------------
+
+These tests put an event on the edge of a resource change: a link-down
+while a fence or a full port holds work, an ECC error on a read that waits
+for its return slot, illegal messages under load, a weak write that waits
+at its cap, and snoops that wait while their trackers are reused. Where the
+edge falls depends on the pipeline, so each test sweeps the timing over
+several cycles and prints the offsets it reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``link_down_fence_1``
+     - A held WOWrInvF and a descriptor on an ordered ID with its W data
+       held back. link_up drops and rises during the sweep, and the W data
+       goes in from before the rise to 8 cycles after the ports open. Both
+       writes fail, the descriptor is never requested and host memory keeps
+       the old one. A 16-line read burst that waits in a full port at a
+       link-down returns SLVERR and zero data on all 16 beats.
+     - Reset and link recovery, Ordered IDs
+   * - ``ecc_count_once_1``
+     - A single-bit and a double-bit error in bank 0, each read on port 0
+       among 0 to 31 hits of banks 1 to 3, with and without R
+       backpressure. ERR_COUNT0 or ERR_COUNT1 goes up by exactly one per
+       read.
+     - Data array ECC
+   * - ``illegal_storm_1``
+     - WritePull for an unanswered read's CQID every other cycle for 10,000
+       cycles while four ports stream reads. Reads keep completing (no gap
+       of 2,000 cycles), the rate is reported against the same stream
+       without the storm, ILLEGAL_MESSAGE counts every message and every
+       sampled first-error record names the read.
+     - Illegal and late messages
+   * - ``weak_cap_wake_1``
+     - WEAK_WRITE_CAP at 1, the first ExtCmp from 4 cycles before to 4
+       after the second weak write's last W beat. Both B return with OKAY
+       and the second request follows the first ExtCmp. Then one and two
+       weak writes time out while holding the cap, and raising the cap
+       lets the waiting weak write issue and complete.
+     - Resource rules, Timeouts
+   * - ``snoop_rsp_count_1``
+     - One D2H Rsp per snoop for a lone snoop, for 32 back-to-back snoops
+       over the four banks, and for a snoop that waits for an install while
+       other snoops reuse the trackers, with a new snoop landing from 16
+       cycles before to 4 after the install. After a link-down with a D2H
+       Rsp held on offer, no answer carries an old UQID.
+     - Snoops, Snoop latency
+   * - ``read_tracker_after_hold_1``
+     - A bank 1 read waits for its answer while five kinds of illegal H2D
+       Rsp name its CQID, and bank 0 misses reach the port in every cycle
+       from 3 before to 6 after each message. Every miss completes, each
+       message is logged against the waiting read, and that read completes.
+     - Illegal and late messages
+
 Tag pipeline unit tests
 =======================
 

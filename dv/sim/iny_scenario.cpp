@@ -13,6 +13,7 @@
 #include "iny_spec_directed.h"
 #include "iny_wb_directed.h"
 #include "iny_tag_directed.h"
+#include "iny_review_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -723,6 +724,12 @@ const std::vector<Scenario> &scenarios() {
        directed(body_illegal_drop)},
       {"illegal_opcode", "H2D Rsp opcode 7 for a busy write tracker", 0, 0.0, nullptr, setup_err_only,
        directed(body_illegal_opcode)},
+      {"link_down_fence", "link-down with a fenced descriptor and a full read port", 0, 0.0, nullptr, setup_spec_only, directed(body_link_down_fence)},
+      {"ecc_count_once", "ECC errors read among hits of other banks on one port", 0, 0.0, nullptr, setup_spec_only, directed(body_ecc_count_once)},
+      {"illegal_storm", "illegal H2D Rsp every other cycle under streamed reads", 0, 0.0, nullptr, setup_spec_only, directed(body_illegal_storm)},
+      {"weak_cap_wake", "weak writes at WEAK_WRITE_CAP, ExtCmp timing and orphaned cap holders", 0, 0.0, nullptr, setup_spec_only, directed(body_weak_cap_wake)},
+      {"snoop_rsp_count", "one D2H Rsp per snoop: lone, back to back, tracker reuse, link-down", 0, 0.0, nullptr, setup_spec_only, directed(body_snoop_rsp_count)},
+      {"read_tracker_after_hold", "bank 0 misses around an illegal message for a bank 1 read", 0, 0.0, nullptr, setup_spec_only, directed(body_read_tracker_after_hold)},
   };
   return table;
 }
