@@ -312,8 +312,9 @@ several cycles and prints the offsets it reached.
      - WEAK_WRITE_CAP at 1, the first ExtCmp from 4 cycles before to 4
        after the second weak write's last W beat. Both B return with OKAY
        and the second request follows the first ExtCmp. Then one and two
-       weak writes time out while holding the cap, and raising the cap
-       lets the waiting weak write issue and complete.
+       weak writes time out while holding the cap, and a weak write waiting
+       behind them must issue and complete once the cap is raised, or once
+       the late answers of the orphans arrive.
      - Resource rules, Timeouts
    * - ``snoop_rsp_count_1``
      - One D2H Rsp per snoop for a lone snoop, for 32 back-to-back snoops

@@ -697,8 +697,8 @@ bool body_illegal_storm(Bench &b, Rng &) {
 // WEAK-WRITE CAP
 // With WEAK_WRITE_CAP at 1 a second weak write to the bank waits for the first, whose ExtCmp lands from 4 cycles
 // before to 4 cycles after the second write's last W beat. Every B must come, and the second request goes out
-// only after the first ExtCmp. Then the weak writes that hold the cap time out with their answers held, and
-// raising the cap over APB lets the weak write that waits behind them issue and complete.
+// only after the first ExtCmp. Then the weak writes that hold the cap time out with their answers held, and a
+// higher cap, or their late answers, must let the weak write that waits behind them issue and complete.
 namespace {
 
 constexpr int kOffsetMost = 4;
@@ -784,8 +784,9 @@ bool cap_round(Bench &b, Frame &f, Rng &rng, int round, int target, int64_t *del
   return b.run_until([&] { return all_idle(b); }, 4000, "the end of the cap round");
 }
 
-// Weak writes hold all `cap` slots, time out with their answers held, and a third weak write waits behind them.
-bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap) {
+// Weak writes hold all `cap` slots, time out with their answers held, and another weak write waits behind them.
+// It is let go by a higher cap, or with raise false by the late answers of the orphans.
+bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap, bool raise) {
   HostModel &h = b.host;
   constexpr uint32_t kTick = 64;
   set_weak_cap(b, cap);
@@ -796,7 +797,7 @@ bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap) {
   h.knobs.hold_writes = true;
   std::vector<uint64_t> held;
   for (int k = 0; k < cap; ++k) {
-    held.push_back(bank_line(0x4F, k % 4, 8 * cap + k, 0));
+    held.push_back(bank_line(0x4F, k % 4, 8 * cap + k, raise ? 0 : 2));
     b.engines[0]->push(line_burst(rng, true, held.back(), 1, static_cast<uint8_t>(1 + k), iny::write_class::Weak));
   }
   if (!b.run_until([&] {
@@ -807,7 +808,7 @@ bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap) {
     return false;
   h.knobs.hold_writes = false;
 
-  const uint64_t waiter = bank_line(0x4F, 0, 8 * cap + 7, 1);
+  const uint64_t waiter = bank_line(0x4F, 0, 8 * cap + 7, raise ? 1 : 3);
   b.engines[1]->push(line_burst(rng, true, waiter, 1, 3, iny::write_class::Weak));
   if (!b.run_until([&] {
         for (uint64_t line : held) {
@@ -840,9 +841,16 @@ bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap) {
   if (timeouts != static_cast<uint32_t>(cap) || orphans != static_cast<uint32_t>(cap))
     FAIL(b, "cap %d: TIMEOUT count %u and ORPHAN_COUNT %u after %d weak-write timeouts", cap, timeouts, orphans, cap);
 
-  // a higher cap lets the waiter go
+  // a higher cap or the late answers let the waiter go
   const uint64_t raised = b.cycle();
-  set_weak_cap(b, cap + 1);
+  char how[64];
+  if (raise) {
+    snprintf(how, sizeof how, "WEAK_WRITE_CAP raised to %d", cap + 1);
+    set_weak_cap(b, cap + 1);
+  } else {
+    snprintf(how, sizeof how, "the late answers of the orphans released");
+    h.release_answers(b.cycle());
+  }
   while (b.cycle() < raised + 4000 && !b.fatal()) {
     const Op *op = f.probe.find(true, waiter, ops_from);
     if (op && op->answered) break;
@@ -851,9 +859,8 @@ bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap) {
   if (b.fatal()) return false;
   wait_op = f.probe.find(true, waiter, ops_from);
   if (!wait_op || !wait_op->answered) {
-    FAIL(b, "cap %d: WEAK_WRITE_CAP raised to %d at %llu, the waiting weak write to line 0x%llx %s within 4000 "
-         "cycles",
-         cap, cap + 1, static_cast<unsigned long long>(raised), static_cast<unsigned long long>(waiter),
+    FAIL(b, "cap %d: %s at %llu, the waiting weak write to line 0x%llx %s within 4000 cycles", cap, how,
+         static_cast<unsigned long long>(raised), static_cast<unsigned long long>(waiter),
          first_event(h, events_from, Link::D2hReq, waiter) ? "was requested but not answered"
                                                             : "was never requested and never completed");
     // A link-down aborts the waiter and frees the orphans, so the next case starts clean.
@@ -865,12 +872,12 @@ bool orphan_cap(Bench &b, Frame &f, Rng &rng, int cap) {
   }
   wait_op = f.probe.find(true, waiter, ops_from);
   const LinkEvent *request = first_event(h, events_from, Link::D2hReq, waiter);
-  printf("%s: cap raised to %d at %llu, waiting weak write requested at %llu and answered %s at %llu\n", g_test,
-         cap + 1, static_cast<unsigned long long>(raised), static_cast<unsigned long long>(request ? request->cycle : 0),
+  printf("%s: cap %d, %s at %llu, waiting weak write requested at %llu and answered %s at %llu\n", g_test, cap, how,
+         static_cast<unsigned long long>(raised), static_cast<unsigned long long>(request ? request->cycle : 0),
          wait_op->resp ? "SLVERR" : "OKAY", static_cast<unsigned long long>(wait_op->answer));
   if (!request || wait_op->resp != iny::axi_resp::OKAY)
-    FAIL(b, "cap %d: weak write behind the orphans %s after the cap was raised", cap,
-         request ? "answered SLVERR" : "completed without a request");
+    FAIL(b, "cap %d: weak write behind the orphans %s after %s", cap,
+         request ? "answered SLVERR" : "completed without a request", how);
 
   // late answers free the orphans
   h.release_answers(b.cycle());
@@ -914,7 +921,8 @@ bool body_weak_cap_wake(Bench &b, Rng &rng) {
   if (static_cast<int>(reached.size()) < 2 * kOffsetMost + 1)
     FAIL(b, "only %zu of the ExtCmp offsets were reached", reached.size());
 
-  if (!orphan_cap(b, f, rng, 1) || !orphan_cap(b, f, rng, 2)) return false;
+  if (!orphan_cap(b, f, rng, 1, true) || !orphan_cap(b, f, rng, 2, true) || !orphan_cap(b, f, rng, 1, false))
+    return false;
   set_weak_cap(b, 32);
   k.wr_lat_ns = write_latency;
   return wrap_up(b, f);
