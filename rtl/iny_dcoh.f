@@ -41,6 +41,7 @@ rtl/core/iny_mshr_bank.sv
 rtl/core/iny_ord.sv
 rtl/core/iny_secded_dec.sv
 rtl/core/iny_secded_enc.sv
+rtl/core/iny_age_matrix.sv
 rtl/core/iny_snp.sv
 rtl/core/iny_tag.sv
 rtl/core/iny_tag_arb.sv

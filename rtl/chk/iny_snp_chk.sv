@@ -17,13 +17,15 @@ module iny_snp_chk
     input logic          [NumSnpTrk-1:0] retire,
     input logic          [ NumBanks-1:0] op_valid,
     input logic          [ NumBanks-1:0] op_ready,
-    input snoop_op_t                     op                   [NumBanks],
+    input snoop_op_t                     op                   [ NumBanks],
     input logic          [ NumBanks-1:0] result_valid,
-    input snoop_result_t                 result               [NumBanks],
+    input snoop_result_t                 result               [ NumBanks],
     input logic                          rsp_valid,
     input d2h_rsp_t                      rsp,
     input logic                          rsp_ready,
     input logic          [NumSnpTrk-1:0] rsp_grant,
+    input logic          [NumSnpTrk-1:0] rsp_pending,
+    input logic          [NumSnpTrk-1:0] older                [NumSnpTrk],
     input logic                          snp_data_valid,
     input d2h_data_t                     snp_data,
     input logic                          snp_data_ready
@@ -67,6 +69,58 @@ module iny_snp_chk
       outstanding <= outstanding + CreditW'(h2d_req_credit_return) - CreditW'(h2d_req_valid && h2d_req_ready);
     end
   end
+
+  // RESPONSE AGE
+  // Ages come from the accept cycles recorded here, never from the age matrix. A fresh pick is one made in a
+  // cycle after an offer was taken or when none was shown. A held offer stays put even when an older response
+  // arrives behind it, which the stable-offer check covers.
+  logic [31:0] age               [NumSnpTrk];
+  logic [31:0] grant_age;
+  logic        offer_held;
+  logic        fresh_pick_oldest;
+  logic        age_order_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_active) begin
+      offer_held <= 1'b0;
+    end else begin
+      offer_held <= rsp_valid && !rsp_ready;
+    end
+  end
+
+  always_comb begin
+    grant_age = '0;
+    for (int i = 0; i < NumSnpTrk; i++) begin
+      age[i] = cycle - accepted_at[i];
+      if (rsp_grant[i]) grant_age = grant_age | age[i];
+    end
+  end
+
+  always_comb begin
+    fresh_pick_oldest = 1'b1;
+    for (int i = 0; i < NumSnpTrk; i++) begin
+      if (rsp_pending[i] && (age[i] > grant_age)) fresh_pick_oldest = 1'b0;
+    end
+  end
+
+  always_comb begin
+    age_order_ok = 1'b1;
+    for (int i = 0; i < NumSnpTrk; i++) begin
+      for (int j = 0; j < NumSnpTrk; j++) begin
+        if (busy[i] && busy[j] && (i != j) && (older[i][j] != (age[j] > age[i]))) age_order_ok = 1'b0;
+      end
+    end
+  end
+
+  a_rsp_grant_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (rsp_grant & ~rsp_pending) == '0);
+
+  a_rsp_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   (rsp_valid && !offer_held) |-> fresh_pick_oldest);
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) age_order_ok);
 
   // CREDITS
   a_credits_within_free :
@@ -156,6 +210,8 @@ bind iny_snp iny_snp_chk u_snp_chk (
     .rsp                  (d2h.rsp),
     .rsp_ready            (d2h.rsp_ready),
     .rsp_grant            (rsp_gnt),
+    .rsp_pending          (rsp_pending),
+    .older                (u_rsp_age.older),
     .snp_data_valid       (d2h.snp_data_valid),
     .snp_data             (d2h.snp_data),
     .snp_data_ready       (d2h.snp_data_ready)

@@ -225,8 +225,9 @@ module iny_snp
   end
 
   // RESPONSE OUTPUT
-  // The pick feeds the D2H Rsp output stage directly. A pick that is not taken is held, so the offer stays stable
-  // while later results arrive.
+  // The oldest pending response, by H2D Req accept, feeds the D2H Rsp output stage directly. A pick that is not
+  // taken is held, so the offer stays stable while older results arrive.
+  trk_vec_t                           alloc_vec;
   trk_vec_t                           rsp_request;
   trk_vec_t                           rsp_gnt;
   trk_vec_t                           rsp_hold;
@@ -235,17 +236,18 @@ module iny_snp
   logic     [$bits(d2h_rsp_op_e)-1:0] rsp_opcode;
   uqid_t                              rsp_uqid;
 
+  assign alloc_vec = accept_legal ? trk_vec_t'(1) << free_idx : '0;
   assign rsp_request = rsp_holding ? rsp_hold : rsp_pending;
   assign rsp_take = d2h.rsp_valid && d2h.rsp_ready;
   assign rsp_load = rsp_take ? rsp_gnt : '0;
 
-  iny_rr_arb #(
+  iny_age_matrix #(
       .Width(NumSnpTrk)
-  ) u_rsp_arb (
+  ) u_rsp_age (
       .clk    (clk),
       .rst_n  (rst_n),
+      .alloc  (alloc_vec),
       .request(rsp_request),
-      .advance(rsp_take),
       .grant  (rsp_gnt)
   );
 
