@@ -1041,21 +1041,26 @@ their bank, except the install of a snoop's own line, which goes first, and
 an install that has waited while four snoops were taken, which goes next.
 
 A snoop of a line with no fill pending is answered within
-``L0 + n + floor(n / 4) + 1 + 3`` cycles, where ``L0`` is 7 cycles (two for the H2D Rsp order, the bank
-queue, four bank stages and the response stage) and ``n`` is the number
-of snoops to the same bank accepted before it and not answered when it is
-accepted. The terms are the snoops ahead of it in the bank, the installs
-they let through, the install of its own line, and at most three cycles in
-which the tag-array half of its set is being written. The bound assumes
-that D2H Rsp has a credit and that the bank's data queue is not full.
+``L0 + k + floor(n / 4) + 4`` cycles. ``L0`` is 7 cycles (two for the H2D
+Rsp order, the bank queue, four bank stages and the response stage). ``k`` is
+the number of snoops accepted before it, in any bank, whose D2H Rsp has not
+transferred when it is accepted, and ``n`` is the number of those in its own
+bank.
 
-The bound is at most 16 cycles when ``n`` is at most 4. Snoops to one bank
-that arrive at most one per cycle, with no more than five of them
-outstanding at once, keep every snoop under this condition. A snoop whose
-write tracker retires while the snoop is in the bank is looked up once
-more, which adds one pass of at most ``L0`` cycles. A snoop of a line
-whose fill is pending waits for the install of that line (see the table
-above) and is not covered by the bound.
+In its bank the snoop waits one cycle for each of the ``n`` snoops ahead of
+it, ``floor(n / 4)`` for the installs they let through, one for the install
+of its own line and at most three while the tag-array half of its set is
+written. D2H Rsp carries one response per cycle and sends the oldest snoop's
+response first, by H2D Req order, so each of the other ``k - n`` snoops adds
+at most one cycle there. The bound assumes that D2H Rsp has a credit and is
+ready, and that the bank's data queue is not full.
+
+The bound is at most 16 cycles when ``k`` is at most 4, so a host that keeps
+no more than five snoops outstanding at once gets every such snoop answered
+within 16 cycles. A snoop whose write tracker retires while the snoop is in
+the bank is looked up once more, which adds one pass of at most ``L0``
+cycles. A snoop of a line whose fill is pending waits for the install of that
+line (see the table above) and is not covered by the bound.
 
 Bogus
 -----
