@@ -16,8 +16,8 @@ constexpr uint64_t kApplyBound = 16;  // cycles from an H2D Rsp or Data transfer
 constexpr int kReadyLowMost = 8;      // H2D Rsp and Data ready low in a row while active
 constexpr uint64_t kFullLine = ~0ull;
 // Interface specification, Snoops, Snoop latency
-constexpr uint32_t kSnoopBase = 7;      // L0
-constexpr uint32_t kSnoopAheadMax = 4;  // snoops ahead in the bank for which the bound stays within 16 cycles
+constexpr uint32_t kSnoopBase = 7;           // L0
+constexpr uint32_t kSnoopUnansweredMax = 4;  // snoops unanswered at accept for which the bound stays within 16 cycles
 
 bool is_read(uint32_t op) { return op <= iny::d2h_req::RdOwnNoData; }
 bool is_evict(uint32_t op) {
@@ -782,9 +782,9 @@ void HostModel::on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle) {
       stats.snoop_lat_clear.push_back(latency_cycles);
       stats.snoop_lat_min = std::min(stats.snoop_lat_min, latency_cycles);
       // Snoop latency bound of the interface specification
-      const uint32_t bound = kSnoopBase + s.ahead + s.ahead / 4 + 1 + 3;
+      const uint32_t bound = kSnoopBase + s.unanswered + s.ahead / 4 + 1 + 3;
       if (latency_cycles > bound) ++stats.snoop_over_bound;
-      if (s.ahead > kSnoopAheadMax) {
+      if (s.unanswered > kSnoopUnansweredMax) {
         ++stats.snoop_outside_arrival;
         if (latency_cycles > 16) ++stats.snoop_outside_over_16;
       }
@@ -965,10 +965,12 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     s.accept = cycle;
     s.clear = !line_fill_pending(msg.line, cycle);
     s.ahead = 0;
-    for (const auto &other : snoops_)
-      if (other.first != msg.uqid && other.second.accepted && !other.second.rsp &&
-          iny::bank_of(other.second.line) == iny::bank_of(msg.line))
-        ++s.ahead;
+    s.unanswered = 0;
+    for (const auto &other : snoops_) {
+      if (other.first == msg.uqid || !other.second.accepted || other.second.rsp) continue;
+      ++s.unanswered;
+      if (iny::bank_of(other.second.line) == iny::bank_of(msg.line)) ++s.ahead;
+    }
     H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
     scoreboard_.h2d_req(rec);
     note(cycle, Link::H2dReq, msg.op, msg.uqid, msg.line);

@@ -114,7 +114,7 @@ struct HostStats {
   std::vector<uint32_t> snoop_lat_clear;    // no fill pending at accept
   std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
   uint64_t snoop_over_bound = 0;            // no fill pending, over the bound of the specification
-  uint64_t snoop_outside_arrival = 0;       // no fill pending, more snoops ahead in the bank than the bound allows
+  uint64_t snoop_outside_arrival = 0;       // no fill pending, more snoops unanswered at accept than the bound allows
   uint64_t snoop_outside_over_16 = 0;       // of those, over 16 cycles
   uint32_t snoop_lat_min = UINT32_MAX;      // no fill pending
 };
@@ -204,6 +204,7 @@ class HostModel {
     bool accepted = false;
     bool clear = false;           // no fill pending at accept
     uint32_t ahead = 0;           // snoops of its bank accepted and not answered at its accept
+    uint32_t unanswered = 0;      // snoops of any bank accepted and not answered at its accept
     bool measured = false;        // traffic snoop, not the end-of-test sweep
     bool rsp = false;
     bool fwd = false;

@@ -807,13 +807,18 @@ void report_snoops(const Bench &b) {
   std::sort(all.begin(), all.end());
   const size_t rank = static_cast<size_t>(std::ceil(0.999 * all.size()));
   const uint32_t p999 = all[std::max<size_t>(rank, 1) - 1];
-  uint32_t clear_max = 0;
-  for (uint32_t v : s.snoop_lat_clear) clear_max = std::max(clear_max, v);
-  if (s.snoop_lat_clear.empty())
+  std::vector<uint32_t> clear = s.snoop_lat_clear;
+  std::sort(clear.begin(), clear.end());
+  if (clear.empty()) {
     printf("snoop latency, no fill pending: none of the %zu snoops (limit 16: MISS%s)\n", all.size(), throttled);
-  else
-    printf("snoop latency, no fill pending: %zu snoops, maximum %u cycles (limit 16: %s%s)\n",
-           s.snoop_lat_clear.size(), clear_max, clear_max <= 16 ? "PASS" : "MISS", throttled);
+  } else {
+    const size_t clear_rank = static_cast<size_t>(std::ceil(0.999 * clear.size()));
+    const uint32_t clear_max = clear.back();
+    printf("snoop latency, no fill pending: %zu snoops, maximum %u cycles (limit 16: %s%s), 99.9th percentile %u "
+           "cycles\n",
+           clear.size(), clear_max, clear_max <= 16 ? "PASS" : "MISS", throttled,
+           clear[std::max<size_t>(clear_rank, 1) - 1]);
+  }
   printf("snoop latency, all snoops: %zu snoops, 99.9th percentile %u cycles (limit 64: %s%s)\n", all.size(), p999,
          p999 <= 64 ? "PASS" : "MISS", throttled);
   if (!s.snoop_lat_clear.empty())
