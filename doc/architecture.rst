@@ -330,19 +330,25 @@ data, and still issues its request once a CQID is free. This covers the case of 
 writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
 after one timeout instead of parking for ever.
 
-The unit is split in three modules:
+``iny_wb`` only connects four modules, each laid out as a unit of its own:
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
-   * - ``iny_wb``
-     - tracker state flags, allocation grant, line CAM, host answer decode, ages and the weak-write count
+   * - ``iny_wb_entry``
+     - tracker state flags, allocation grant, host answer decode, snoop actions, ages and the weak-write count
+   * - ``iny_wb_cam``
+     - the line of every tracker and the lookup CAM of the four banks
    * - ``iny_wb_issue``
      - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
    * - ``iny_wb_retire``
      - the two retire lanes, timeout answers, completions, CQID return and the error queue
+
+The modules exchange their signals unregistered, so the cycle behaviour is that of a single unit. Paths that cross
+modules (ready vectors into the issue and retire arbiters and their takes back into the tracker state) are timed
+whole only by the block synthesis.
 
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
 answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader, written

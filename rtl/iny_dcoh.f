@@ -51,6 +51,8 @@ rtl/core/iny_tag_compare.sv
 rtl/core/iny_tag_decide.sv
 rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
+rtl/core/iny_wb_entry.sv
+rtl/core/iny_wb_cam.sv
 rtl/core/iny_wb.sv
 rtl/core/iny_wb_issue.sv
 rtl/core/iny_wb_retire.sv
