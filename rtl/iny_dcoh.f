@@ -23,6 +23,7 @@ rtl/mem/iny_rf_1r1w.sv
 rtl/lib/iny_fifo.sv
 rtl/lib/iny_rr_arb.sv
 rtl/lib/iny_err_merge.sv
+rtl/lib/iny_stale_count.sv
 rtl/core/iny_tag_pkg.sv
 rtl/core/iny_axi_burst.sv
 rtl/core/iny_axi_burst_lines.sv

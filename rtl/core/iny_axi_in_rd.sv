@@ -69,7 +69,7 @@ module iny_axi_in_rd
   logic issue_pop;
   logic ar_fire;
   logic [IssueCountW-1:0] issue_count;
-  logic [IssueCountW-1:0] issue_stale;
+  logic issue_head_stale;
   logic issue_head_inactive;
 
   assign arready = ports_open && !issue_full;
@@ -99,19 +99,19 @@ module iny_axi_in_rd
   );
 
   // STALE MARKING
-  // Entries present at a link-down are always the oldest, so a count of stale entries at the head
-  // stands in for a flag per entry.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_stale <= '0;
-    end else if (link_down) begin
-      issue_stale <= issue_count + IssueCountW'(ar_fire) - IssueCountW'(issue_pop);
-    end else if (issue_pop && (issue_stale != '0)) begin
-      issue_stale <= issue_stale - 1'b1;
-    end
-  end
+  iny_stale_count #(
+      .CountW(IssueCountW)
+  ) u_issue_stale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_down (link_down),
+      .push      (ar_fire),
+      .pop       (issue_pop),
+      .count     (issue_count),
+      .head_stale(issue_head_stale)
+  );
 
-  assign issue_head_inactive = issue_head.inactive || (issue_stale != '0);
+  assign issue_head_inactive = issue_head.inactive || issue_head_stale;
 
   // LINE WALKER
   burst_lines_t head_lines;

@@ -92,7 +92,7 @@ module iny_axi_in_wr
   logic open_go;
   logic b_fire;
   logic [AwCountW-1:0] aw_count;
-  logic [AwCountW-1:0] aw_stale;
+  logic aw_head_stale;
   aw_entry_t aw_head_marked;
 
   assign awready = ports_open && !aw_full;
@@ -122,21 +122,21 @@ module iny_axi_in_wr
       .count    (aw_count)
   );
 
-  // Entries present at a link-down are always the oldest in each queue, so a count of stale
-  // entries at the head stands in for a flag per entry.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_stale <= '0;
-    end else if (link_down) begin
-      aw_stale <= aw_count + AwCountW'(aw_fire) - AwCountW'(open_go);
-    end else if (open_go && (aw_stale != '0)) begin
-      aw_stale <= aw_stale - 1'b1;
-    end
-  end
+  iny_stale_count #(
+      .CountW(AwCountW)
+  ) u_aw_stale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_down (link_down),
+      .push      (aw_fire),
+      .pop       (open_go),
+      .count     (aw_count),
+      .head_stale(aw_head_stale)
+  );
 
   always_comb begin
     aw_head_marked = aw_head;
-    aw_head_marked.inactive = aw_head.inactive || (aw_stale != '0);
+    aw_head_marked.inactive = aw_head.inactive || aw_head_stale;
   end
 
   // BURST OPEN
@@ -318,7 +318,7 @@ module iny_axi_in_wr
   logic walk_not_empty;
   logic walk_pop;
   logic [WalkCountW-1:0] walk_count;
-  logic [WalkCountW-1:0] walk_stale;
+  logic walk_head_stale;
 
   assign walk_push_entry = '{aw: aw_head_marked, burst: burst_alloc};
 
@@ -337,15 +337,17 @@ module iny_axi_in_wr
       .count    (walk_count)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_stale <= '0;
-    end else if (link_down) begin
-      walk_stale <= walk_count + WalkCountW'(open_go) - WalkCountW'(walk_pop);
-    end else if (walk_pop && (walk_stale != '0)) begin
-      walk_stale <= walk_stale - 1'b1;
-    end
-  end
+  iny_stale_count #(
+      .CountW(WalkCountW)
+  ) u_walk_stale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_down (link_down),
+      .push      (open_go),
+      .pop       (walk_pop),
+      .count     (walk_count),
+      .head_stale(walk_head_stale)
+  );
 
   // BEAT WALKER
   logic beat_active;
@@ -400,7 +402,7 @@ module iny_axi_in_wr
     end else if (link_down) begin
       w_inactive <= 1'b1;
     end else if (walk_pop) begin
-      w_inactive <= walk_head.aw.inactive || (walk_stale != '0);
+      w_inactive <= walk_head.aw.inactive || walk_head_stale;
     end
   end
 
@@ -532,7 +534,7 @@ module iny_axi_in_wr
   logic seg_push;
   logic seg_pop;
   logic [SegCountW-1:0] seg_count;
-  logic [SegCountW-1:0] seg_stale;
+  logic seg_head_stale;
 
   assign seg_push = w_fire && beat_line_last;
   assign seg_pop = seg_valid && seg_ready;
@@ -561,15 +563,17 @@ module iny_axi_in_wr
       .count    (seg_count)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seg_stale <= '0;
-    end else if (link_down) begin
-      seg_stale <= seg_count + SegCountW'(seg_push) - SegCountW'(seg_pop);
-    end else if (seg_pop && (seg_stale != '0)) begin
-      seg_stale <= seg_stale - 1'b1;
-    end
-  end
+  iny_stale_count #(
+      .CountW(SegCountW)
+  ) u_seg_stale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_down (link_down),
+      .push      (seg_push),
+      .pop       (seg_pop),
+      .count     (seg_count),
+      .head_stale(seg_head_stale)
+  );
 
   assign seg_valid = seg_not_empty;
   assign seg_line = seg_head.line;
@@ -578,6 +582,6 @@ module iny_axi_in_wr
   assign seg_wbuf_idx = seg_head.wbuf_idx;
   assign seg_burst = seg_head.burst;
   assign seg_id = seg_head.id;
-  assign seg_inactive = seg_head.inactive || (seg_stale != '0);
+  assign seg_inactive = seg_head.inactive || seg_head_stale;
 
 endmodule
