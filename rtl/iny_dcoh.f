@@ -19,6 +19,7 @@ rtl/if/iny_maint_if.sv
 rtl/if/iny_event_if.sv
 rtl/mem/iny_sram_1p.sv
 rtl/mem/iny_sram_1p_reg.sv
+rtl/mem/iny_sram_row.sv
 rtl/mem/iny_rf_1r1w.sv
 rtl/lib/iny_fifo.sv
 rtl/lib/iny_rr_arb.sv

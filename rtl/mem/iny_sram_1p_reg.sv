@@ -23,18 +23,13 @@ module iny_sram_1p_reg #(
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned NumRows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (NumRows > 1) ? $clog2(NumRows) : 1;
-  localparam int unsigned NumFull = Width / 256;
-  localparam int unsigned Remainder = Width % 256;
-  localparam int unsigned NumCols = NumFull + ((Remainder != 0) ? 1 : 0);
-  localparam int unsigned PadW = NumCols * 256;
 
   logic [RowW-1:0] req_row;
   logic [MacroAddrW-1:0] req_macro_addr;
   logic [RowW-1:0] access_row;
   logic [RowW-1:0] read_row;
   logic access;
-  logic [PadW-1:0] wdata_pad;
-  logic [NumRows-1:0][PadW-1:0] row_rdata;
+  logic [NumRows-1:0][Width-1:0] row_rdata;
 
   if (AddrW >= MacroAddrW) begin : g_addr_wide
     assign req_macro_addr = req_addr[MacroAddrW-1:0];
@@ -46,7 +41,6 @@ module iny_sram_1p_reg #(
   end else begin : g_one_row
     assign req_row = '0;
   end
-  assign wdata_pad = PadW'(wdata);
 
   // Read row select
   always_ff @(posedge clk) begin
@@ -85,51 +79,20 @@ module iny_sram_1p_reg #(
       end
     end
 
-    for (genvar c = 0; c < NumCols; c++) begin : g_col
-      localparam bit LastNarrow = (c == NumCols - 1) && (Remainder != 0);
-      if (Shallow) begin : g_shallow
-        fakeram7_64x256 u_macro (
-            .clk(clk),
-            .ce_in(row_ce),
-            .we_in(row_we),
-            .addr_in(row_addr),
-            .wd_in(wdata_pad[c*256+:256]),
-            .rd_out(row_rdata[r][c*256+:256])
-        );
-      end else if (LastNarrow && Remainder <= 64) begin : g_narrow64
-        fakeram_256x64 u_macro (
-            .clk(clk),
-            .ce_in(row_ce),
-            .we_in(row_we),
-            .addr_in(row_addr),
-            .wd_in(wdata_pad[c*256+:64]),
-            .rd_out(row_rdata[r][c*256+:64])
-        );
-        assign row_rdata[r][c*256+64+:192] = '0;
-      end else if (LastNarrow && Remainder <= 128) begin : g_narrow128
-        fakeram_256x128 u_macro (
-            .clk(clk),
-            .ce_in(row_ce),
-            .we_in(row_we),
-            .addr_in(row_addr),
-            .wd_in(wdata_pad[c*256+:128]),
-            .rd_out(row_rdata[r][c*256+:128])
-        );
-        assign row_rdata[r][c*256+128+:128] = '0;
-      end else begin : g_full
-        fakeram7_256x256 u_macro (
-            .clk(clk),
-            .ce_in(row_ce),
-            .we_in(row_we),
-            .addr_in(row_addr),
-            .wd_in(wdata_pad[c*256+:256]),
-            .rd_out(row_rdata[r][c*256+:256])
-        );
-      end
-    end
+    iny_sram_row #(
+        .Shallow(Shallow),
+        .Width  (Width)
+    ) u_row (
+        .clk  (clk),
+        .ce   (row_ce),
+        .we   (row_we),
+        .addr (row_addr),
+        .wdata(wdata),
+        .rdata(row_rdata[r])
+    );
   end
 
-  assign rdata = row_rdata[read_row][Width-1:0];
+  assign rdata = row_rdata[read_row];
 
 `else
   // BEHAVIORAL MODEL
