@@ -19,10 +19,12 @@ rtl/if/iny_maint_if.sv
 rtl/if/iny_event_if.sv
 rtl/mem/iny_sram_1p.sv
 rtl/mem/iny_sram_1p_reg.sv
+rtl/mem/iny_sram_row.sv
 rtl/mem/iny_rf_1r1w.sv
 rtl/lib/iny_fifo.sv
 rtl/lib/iny_rr_arb.sv
 rtl/lib/iny_err_merge.sv
+rtl/lib/iny_stale_count.sv
 rtl/core/iny_tag_pkg.sv
 rtl/core/iny_axi_burst.sv
 rtl/core/iny_axi_burst_lines.sv
@@ -52,6 +54,8 @@ rtl/core/iny_tag_compare.sv
 rtl/core/iny_tag_decide.sv
 rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
+rtl/core/iny_wb_entry.sv
+rtl/core/iny_wb_cam.sv
 rtl/core/iny_wb.sv
 rtl/core/iny_wb_issue.sv
 rtl/core/iny_wb_retire.sv
