@@ -72,6 +72,7 @@ module iny_tag_chk
     input entry_count_t                   free_count,
     input logic         [ReplayDepth-1:0] replay_valid,
     input parked_op_t                     replay_parked    [ReplayDepth],
+    input wait_e                          replay_wait      [ReplayDepth],
     input logic                           replay_free,
     input entry_t                         replay_free_entry,
     input logic                           s3_new_port,
@@ -275,6 +276,28 @@ module iny_tag_chk
       (leave == LEAVE_PARK && leave_wait == WAIT_ENTRY) |-> replay_valid[entry_t'(leave_wait_idx)] &&
       !(replay_free && replay_free_entry == entry_t'(leave_wait_idx)));
 
+  // WAITS FOR A FREE TRACKER
+  // Each of these waits must be able to end. An entry that found no read tracker free wakes at the next edge once
+  // one is free and allocation is open. An install wait needs a busy read tracker of the bank, and a wait for a free
+  // write or CLFlush tracker ends within a few cycles once no tracker of the kind is busy.
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_free_wait
+    a_rt_alloc_wakes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (replay_valid[e] && replay_wait[e] == WAIT_RT_ALLOC && rt_free_valid) |=> (replay_wait[e] != WAIT_RT_ALLOC));
+
+    a_install_wait_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (replay_valid[e] && replay_wait[e] == WAIT_RT_FREE && link_active) |-> (rt_busy != '0));
+
+    a_wt_free_wait_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        not ((replay_valid[e] && replay_wait[e] == WAIT_WT_FREE && wt_busy == '0) [* 6]));
+
+    a_clf_free_wait_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        not ((replay_valid[e] && replay_wait[e] == WAIT_CLF_FREE && clf_busy == '0) [* 3]));
+  end
+
   // LINE ORDER
   // A new AXI op that finishes in S3 has no older AXI op of its line waiting in the replay buffer.
   logic [ReplayDepth-1:0] older_axi_parked;
@@ -365,6 +388,7 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .free_count(free_count),
     .replay_valid(u_replay.valid),
     .replay_parked(u_replay.parked),
+    .replay_wait(u_replay.wait_kind),
     .replay_free(replay_free),
     .replay_free_entry(s3_op.entry),
     .s3_new_port(s3_valid && s3_op.src == iny_tag_pkg::SRC_PORT && !s3_op.replay),

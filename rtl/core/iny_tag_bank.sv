@@ -519,6 +519,7 @@ module iny_tag_bank
       .rt_retire_valid(rt_retire_valid),
       .rt_retire_idx  (rt_retire_idx),
       .rt_orphaned    (rt_orphaned),
+      .rt_free_valid  (rt_free_valid),
       .wt_retiring    (wt_retiring),
       .wt_orphaned    (wt_orphaned),
       .wt_all_busy    (wt_all_busy),

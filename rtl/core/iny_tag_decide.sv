@@ -285,7 +285,7 @@ module iny_tag_decide
             // Upgrade of an S copy: the way goes to P and keeps its tag.
             if (!rt_free_valid) begin
               leave = LEAVE_PARK;
-              leave_wait = WAIT_RT_FREE;
+              leave_wait = WAIT_RT_ALLOC;
             end else begin
               ev_eviction = 1'b1;
               way_write = 1'b1;
@@ -302,7 +302,7 @@ module iny_tag_decide
             // Miss without allocation: RdShared, and the install only forwards the line.
             if (!rt_free_valid) begin
               leave = LEAVE_PARK;
-              leave_wait = WAIT_RT_FREE;
+              leave_wait = WAIT_RT_ALLOC;
             end else begin
               rt_alloc_valid = 1'b1;
               rt_alloc.no_allocate = 1'b1;
@@ -311,9 +311,12 @@ module iny_tag_decide
 
           end else if (op.kind == LOP_READ || (op.kind == LOP_WR_OWN && !own_as_strong)) begin
             // Miss: P in the victim way, read tracker, and the victim leaves.
-            if (!victim_valid || !rt_free_valid) begin
+            if (!victim_valid) begin
               leave = LEAVE_PARK;
               leave_wait = WAIT_RT_FREE;
+            end else if (!rt_free_valid) begin
+              leave = LEAVE_PARK;
+              leave_wait = WAIT_RT_ALLOC;
             end else if (evict_leaves && !wt_gnt) begin
               leave = LEAVE_PARK;
               leave_wait = WAIT_WT_FREE;

@@ -105,15 +105,16 @@ package iny_tag_pkg;
   } lookup_t;
 
   // REPLAY WAITS
-  typedef enum logic [2:0] {
-    WAIT_NONE = 3'd0,  // ready to replay
-    WAIT_RT = 3'd1,  // read tracker retires
-    WAIT_WT = 3'd2,  // write tracker retires
-    WAIT_CLF = 3'd3,  // CLFlush tracker retires
-    WAIT_ENTRY = 3'd4,  // older parked op of the line leaves
-    WAIT_WT_FREE = 3'd5,  // any write tracker retires
-    WAIT_RT_FREE = 3'd6,  // any read tracker of the bank retires
-    WAIT_CLF_FREE = 3'd7  // any CLFlush tracker retires
+  typedef enum logic [3:0] {
+    WAIT_NONE = 4'd0,  // ready to replay
+    WAIT_RT = 4'd1,  // read tracker retires
+    WAIT_WT = 4'd2,  // write tracker retires
+    WAIT_CLF = 4'd3,  // CLFlush tracker retires
+    WAIT_ENTRY = 4'd4,  // older parked op of the line leaves
+    WAIT_WT_FREE = 4'd5,  // any write tracker retires
+    WAIT_RT_FREE = 4'd6,  // the bank's next install: any read tracker of the bank retires
+    WAIT_CLF_FREE = 4'd7,  // any CLFlush tracker retires
+    WAIT_RT_ALLOC = 4'd8  // a read tracker of the bank can be allocated
   } wait_e;
 
   localparam int unsigned WaitIdxW = (WrTrkW > RdTrkW) ? ((WrTrkW > EntryW) ? WrTrkW : EntryW) :

@@ -36,6 +36,7 @@ module iny_tag_replay
     input logic                       rt_retire_valid,
     input rd_trk_t                    rt_retire_idx,
     input logic    [RdTrkPerBank-1:0] rt_orphaned,
+    input logic                       rt_free_valid,
     input logic    [    NumWrTrk-1:0] wt_retiring,
     input logic    [    NumWrTrk-1:0] wt_orphaned,
     input logic                       wt_all_busy,
@@ -84,6 +85,8 @@ module iny_tag_replay
   // WAKE CONDITIONS
   // An AXI op also wakes while its tracker is orphaned, and its replay then completes with SLVERR. A snoop
   // keeps waiting on an orphaned read tracker, because the late install still comes.
+  // An op that found no read tracker free also wakes on the free flag, because allocation can be held with no
+  // tracker of the bank busy, and then no retire comes.
   function automatic logic woken(wait_e kind, wait_idx_t idx, logic is_weak, logic is_snoop);
     logic result;
     unique case (kind)
@@ -96,6 +99,7 @@ module iny_tag_replay
       WAIT_WT_FREE: result = any_wt_retiring || (!is_weak && !wt_all_busy);
       WAIT_RT_FREE: result = rt_retire_valid;
       WAIT_CLF_FREE: result = (clf_retiring != '0) || !clf_all_busy;
+      WAIT_RT_ALLOC: result = rt_retire_valid || rt_free_valid;
       default: result = 1'b1;
     endcase
     return result || !link_active;

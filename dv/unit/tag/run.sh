@@ -23,6 +23,8 @@ tests=(
   "hit_under_miss 61"
   "parked_chain_order 71"
   "sweep_lost_lines 81"
+  "alloc_hold_read 91"
+  "alloc_hold_upgrade 92"
 )
 
 passed=0

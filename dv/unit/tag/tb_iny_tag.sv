@@ -10,6 +10,7 @@ module tb_iny_tag;
   localparam int MaxSnoops = 2048;
   localparam int SnoopParkBound = 40;  // cycles from an install to the parked snoop's answer
   localparam int WrWaitBound = 24;  // cycles from a write-tracker retire to the waiting op's decision
+  localparam int AllocWakeBound = 10;  // cycles from the end of an allocation hold to the waiting op's decision
 
   // ROWS OF THE SNOOP TABLE
   typedef enum int {
@@ -176,6 +177,11 @@ module tb_iny_tag;
   bit rt_match_v[NumBanks];
   int rt_match_i[NumBanks];
   bit rt_hold;  // new trackers get neither GO nor data
+  int alloc_hold_from;  // free_valid of every bank low in these cycles, as the H2D error lane holds it
+  int alloc_hold_to;
+  int hold_trigger_id;  // AXI op whose handshake places the allocation hold
+  int hold_lead;  // hold cycles before the op's first S3
+  int hold_len;
   bit hold_line[line_addr_t];  // same for one line
   go_state_e go_override[line_addr_t];
   int go_lat_min;
@@ -510,7 +516,8 @@ module tb_iny_tag;
         busy_count += int'(rts[b][i].busy);
         if (!rts[b][i].busy && free_idx < 0) free_idx = i;
       end
-      rt_free_now[b]   = (running && busy_count < rt_limit[b]) ? free_idx : -1;
+      rt_free_now[b]   = (running && busy_count < rt_limit[b] && !(cycle >= alloc_hold_from && cycle <= alloc_hold_to)) ?
+          free_idx : -1;
       rt.free_valid[b] = rt_free_now[b] >= 0;
       if (running && install_q[b].size() != 0) begin
         rt.install_valid[b] = 1'b1;
@@ -1641,6 +1648,10 @@ module tb_iny_tag;
           trigger_cycle = c;
           wts[trigger_wt].retire_at = c + trigger_offset;
         end
+        if (id == hold_trigger_id) begin
+          alloc_hold_from = c + 3 - hold_lead;
+          alloc_hold_to   = alloc_hold_from + hold_len - 1;
+        end
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -1993,6 +2004,11 @@ module tb_iny_tag;
     sweeping = 1'b1;
     link_active = 1'b0;
     rt_hold = 1'b0;
+    alloc_hold_from = -1;
+    alloc_hold_to = -2;
+    hold_trigger_id = -1;
+    hold_lead = 0;
+    hold_len = 0;
     go_lat_min = 8;
     go_lat_max = 60;
     go_err_pct = 0;

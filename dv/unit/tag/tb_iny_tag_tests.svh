@@ -565,6 +565,55 @@
     wait_quiet(4000, "sweep drain");
   endtask
 
+  // ALLOCATION HOLD WITH NO BUSY READ TRACKER
+  // The H2D error lane can hold read-tracker allocation of every bank while bank 1 has no busy tracker. A read miss,
+  // or an ownership write to an S line, reaches its first S3 inside the hold, which starts zero to two cycles before it
+  // and lasts one to six cycles. The op must park, since no tracker is free, and decide within AllocWakeBound cycles
+  // of the hold's end, because no retire of bank 1 comes to wake it.
+  task automatic test_alloc_hold_wake(bit upgrade);
+    int b = 1;
+    int lens[4] = '{1, 2, 3, 6};
+    int round = 0;
+    for (int li = 0; li < 4; li++) begin
+      for (int lead = 0; lead < 3 && lead < lens[li]; lead++) begin
+        line_addr_t x = line_of(bank_t'(b), set_t'(70 + round), tag_t'('h580 + 2 * round + int'(upgrade)));
+        int id;
+        int first_s3;
+        if (upgrade) begin
+          line_addr_t lines[$];
+          line_state_e states[$];
+          lines.push_back(x);
+          states.push_back(LINE_S);
+          establish(lines, states);
+        end
+        wait_quiet(2000, "alloc hold setup");
+        if (rt_busy_count(b) != 0) err($sformatf("alloc hold: bank %0d has busy read trackers before the hold", b));
+        hold_lead = lead;
+        hold_len = lens[li];
+        id = push_op(round % NumPorts, upgrade ? LOP_WR_OWN : LOP_READ, x, 1'b0, cycle + 4);
+        hold_trigger_id = id;
+        wait_decided(id, 300);
+        hold_trigger_id = -1;
+        first_s3 = ops[id].entry + 3;
+        if (first_s3 < alloc_hold_from || first_s3 > alloc_hold_to)
+          err($sformatf("alloc hold: schedule missed, first S3 at %0d, hold %0d to %0d", first_s3, alloc_hold_from,
+                        alloc_hold_to));
+        if (ops[id].decided && ops[id].decide_cycle <= alloc_hold_to)
+          err($sformatf("alloc hold: op decided at %0d inside the hold (%0d to %0d)", ops[id].decide_cycle,
+                        alloc_hold_from, alloc_hold_to));
+        if (ops[id].decided && ops[id].decide_cycle - alloc_hold_to > AllocWakeBound)
+          err($sformatf("alloc hold: op decided %0d cycles after a hold of %0d ended (bound %0d)",
+                        ops[id].decide_cycle - alloc_hold_to, hold_len, AllocWakeBound));
+        if (ops[id].decided && rt_busy_line(b, x) < 0) err($sformatf("alloc hold: no read tracker for %s", hex(x)));
+        wait_quiet(2000, "alloc hold");
+        if (upgrade && state_of(x) != LINE_M)
+          err($sformatf("alloc hold: %s is %s after its ownership write, expected M", hex(x), state_of(x).name()));
+        round++;
+      end
+    end
+    note_covered(upgrade ? "alloc hold ownership upgrade" : "alloc hold read miss");
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -586,6 +635,8 @@
       "hit_under_miss": test_hit_under_miss();
       "parked_chain_order": test_parked_chain_order();
       "sweep_lost_lines": test_sweep_lost_lines();
+      "alloc_hold_read": test_alloc_hold_wake(1'b0);
+      "alloc_hold_upgrade": test_alloc_hold_wake(1'b1);
       default: begin
         err($sformatf("unknown test %s", test_name));
         report();
