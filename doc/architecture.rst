@@ -247,11 +247,51 @@ Replay buffer
 -------------
 
 Each bank has 16 replay entries. An AXI operation that cannot finish in S3 (same-line tracker, no tracker free, no
-write tracker granted, every way of the set in P) takes an entry. A parked operation waits on one tracker and wakes
-when that tracker retires. An AXI operation also wakes when its tracker is orphaned, and its replay then completes
-with SLVERR. A newer operation to a line with parked operations parks behind them, found by the replay
-CAM, and they wake in order. Operations that wait only for a write tracker may hold at most eight entries, so reads
-that need none keep moving. A replayed operation keeps its entry until it leaves S3.
+write tracker granted, every way of the set in P) takes an entry and records what it waits for. An AXI operation
+also wakes when its tracker is orphaned, and its replay then completes with SLVERR. A newer operation to a line with
+parked operations parks behind them, found by the replay CAM, and they wake in order. Operations that wait only for a
+write tracker may hold at most eight entries, so reads that need none keep moving. A replayed operation keeps its
+entry until it leaves S3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Parks when
+     - Wakes when
+   * - read, write or CLFlush tracker
+     - a tracker of the line is busy
+     - that tracker retires
+   * - older operation
+     - the line has a parked operation
+     - that entry is freed
+   * - next install
+     - the line is in P with no tracker found, or every way of the set is in P
+     - any read tracker of the bank retires
+   * - free read tracker
+     - no read tracker of the bank can be allocated
+     - a read tracker of the bank retires, or the bank's free flag is set
+   * - free write tracker
+     - no write-tracker grant, not a weak write
+     - any write tracker retires, or one was free in the last cycle
+   * - weak slot
+     - no write-tracker grant for a weak write
+     - a weak write's tracker retired in the last cycle, or weak writes hold fewer trackers than
+       ``WEAK_WRITE_CAP`` and a write tracker retires or was free
+   * - free CLFlush tracker
+     - no CLFlush grant
+     - any CLFlush tracker retires, or one is free
+
+Every wait for a free tracker also wakes on a level, because the grant can be withheld while no tracker of the kind
+is busy, and then no retire comes. The H2D error lane holds read-tracker allocation in every bank while it reads the
+line of a busy tracker named by an illegal message, so a bank with no busy tracker sees only its free flag drop. The
+next-install wait needs no level, because a way in P always has a busy read tracker of the bank.
+
+A weak write waits for a weak slot, not for any write tracker. Woken by every retire, weak writes at the cap would
+replay only to be refused again and would take S0 slots from reads. The tag unit keeps its own record of which write
+trackers hold weak writes, set at allocation and cleared at retire, and a count of them. The count drops one cycle
+after the write-tracker unit's own count, and the retire itself wakes the waiters. Note that every parked weak write
+of every bank wakes for each freed slot, and all but one park again.
 
 Snoops that wait for an install park in the same buffer, so two entries are kept for them. AXI operations are
 admitted only while the free entries outnumber the new AXI operations in S1 to S3 plus those two, so AXI operations

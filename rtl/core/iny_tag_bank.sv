@@ -48,6 +48,8 @@ module iny_tag_bank
     input  logic       [NumWrTrk-1:0] wt_pull_committed,
     input  logic       [NumWrTrk-1:0] wt_data_left,
     input  logic       [NumWrTrk-1:0] wt_orphaned,
+    input  logic                      wt_weak_room,        // weak writes hold fewer trackers than the cap
+    input  logic                      wt_weak_freed,       // a weak write tracker retired last cycle
     output logic                      wt_alloc_req,
     output logic                      wt_alloc_req_weak,
     input  logic                      wt_alloc_gnt,
@@ -523,6 +525,8 @@ module iny_tag_bank
       .wt_retiring    (wt_retiring),
       .wt_orphaned    (wt_orphaned),
       .wt_all_busy    (wt_all_busy),
+      .wt_weak_room   (wt_weak_room),
+      .wt_weak_freed  (wt_weak_freed),
       .clf_retiring   (clf_retiring),
       .clf_orphaned   (clf_orphaned),
       .clf_all_busy   (clf_busy == '1),

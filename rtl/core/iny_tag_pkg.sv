@@ -111,7 +111,7 @@ package iny_tag_pkg;
     WAIT_WT = 4'd2,  // write tracker retires
     WAIT_CLF = 4'd3,  // CLFlush tracker retires
     WAIT_ENTRY = 4'd4,  // older parked op of the line leaves
-    WAIT_WT_FREE = 4'd5,  // any write tracker retires
+    WAIT_WT_FREE = 4'd5,  // a write tracker frees, for weak writes a weak slot
     WAIT_RT_FREE = 4'd6,  // the bank's next install: any read tracker of the bank retires
     WAIT_CLF_FREE = 4'd7,  // any CLFlush tracker retires
     WAIT_RT_ALLOC = 4'd8  // a read tracker of the bank can be allocated

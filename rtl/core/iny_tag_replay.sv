@@ -40,6 +40,8 @@ module iny_tag_replay
     input logic    [    NumWrTrk-1:0] wt_retiring,
     input logic    [    NumWrTrk-1:0] wt_orphaned,
     input logic                       wt_all_busy,
+    input logic                       wt_weak_room,
+    input logic                       wt_weak_freed,
     input logic    [   NumClfTrk-1:0] clf_retiring,
     input logic    [   NumClfTrk-1:0] clf_orphaned,
     input logic                       clf_all_busy,
@@ -87,6 +89,8 @@ module iny_tag_replay
   // keeps waiting on an orphaned read tracker, because the late install still comes.
   // An op that found no read tracker free also wakes on the free flag, because allocation can be held with no
   // tracker of the bank busy, and then no retire comes.
+  // A weak write waits for a weak slot and then for a write tracker. Woken by any retire, it would replay only to
+  // meet the cap again and take S0 slots from reads.
   function automatic logic woken(wait_e kind, wait_idx_t idx, logic is_weak, logic is_snoop);
     logic result;
     unique case (kind)
@@ -96,7 +100,9 @@ module iny_tag_replay
       WAIT_WT: result = wt_retiring[wr_trk_t'(idx)] || wt_orphaned[wr_trk_t'(idx)];
       WAIT_CLF: result = clf_retiring[clf_trk_t'(idx)] || clf_orphaned[clf_trk_t'(idx)];
       WAIT_ENTRY: result = free_event && (free_entry == entry_t'(idx));
-      WAIT_WT_FREE: result = any_wt_retiring || (!is_weak && !wt_all_busy);
+      WAIT_WT_FREE:
+      result = is_weak ? (wt_weak_freed || (wt_weak_room && (any_wt_retiring || !wt_all_busy))) :
+          (any_wt_retiring || !wt_all_busy);
       WAIT_RT_FREE: result = rt_retire_valid;
       WAIT_CLF_FREE: result = (clf_retiring != '0) || !clf_all_busy;
       WAIT_RT_ALLOC: result = rt_retire_valid || rt_free_valid;
