@@ -201,8 +201,11 @@ model-checking runs of ``make rumur``.
        ``r14_snoop_behind_install`` and ``r14_read_behind_install`` put a
        SnpInv or a read of the line from two cycles before to five after
        its install. Assertions ``a_park_rt_live`` and
-       ``a_park_entry_valid``. A read behind the replay of its line has no
-       directed test yet.
+       ``a_park_entry_valid``. Tag unit test ``r14_read_behind_replay``
+       sends a second read of the line in each of ten cycles around the
+       replay of the read parked ahead of it, and requires reads one, two
+       and three cycles behind that replay, so the freed entry meets the
+       second read in S2, S1 and S0.
    * - R15
      - An ownership write W to X (way 7, E, next pseudo-LRU victim) is in
        S3 in cycle c and writes M and the LRU bits with a masked state
@@ -217,8 +220,11 @@ model-checking runs of ``make rumur``.
        operation deciding on the stale row. Tag unit test
        ``r15_own_write_victim`` puts a same-set read miss from two cycles
        before to three after an ownership-write hit on the next victim.
-       The same test with a snoop, and around a snoop state change, is not
-       written yet.
+       Tag unit test ``r15_snoop_own_write`` puts a SnpInv of the written
+       line from two cycles before to three after the ownership-write hit.
+       ``r15_read_around_snoop`` and ``r15_snoop_around_snoop`` put a
+       same-set read miss or a same-set SnpData from two cycles before to
+       three after a SnpInv that takes an E line to I.
    * - R16
      - Fills of ten lines of one set in bank 0 arrive one per cycle and the
        host snoops each line at once. S0 alternates installs and snoops, so

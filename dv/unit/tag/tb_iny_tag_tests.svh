@@ -614,6 +614,177 @@
     note_covered(upgrade ? "alloc hold ownership upgrade" : "alloc hold read miss");
   endtask
 
+  // R14: READ BEHIND THE REPLAY OF ITS LINE
+  // Read A of line X parks on the read tracker of X, whose fill is held. The fill is released and a second read B
+  // of X is pushed so that it reaches S0 from about three cycles before to five after A's replay, one offset per
+  // line. A leaves S3 and frees its replay entry while B is in S0, S1 or S2. B must neither park behind the freed
+  // entry nor pass A: it must decide after A, as a hit of the installed line.
+  task automatic test_r14_behind_replay();
+    int b = 2;
+    int seen[int];
+    for (int k = 0; k < 10; k++) begin
+      line_addr_t x = line_of(bank_t'(b), set_t'(11), tag_t'('h520 + k));
+      int mid;
+      int aid;
+      int bid;
+      int idx;
+      int t;
+      int gap;
+      hold_line[x] = 1'b1;
+      go_override[x] = GO_E;
+      mid = push_op(0, LOP_READ, x, 1'b0, 0);
+      wait_decided(mid, 400);
+      idx = rt_busy_line(b, x);
+      if (idx < 0) begin
+        err($sformatf("r14 replay: no read tracker for %s", hex(x)));
+        continue;
+      end
+      aid = push_op(1, LOP_READ, x, 1'b0, 0);
+      tick(20);
+      if (ops[aid].decided) err("r14 replay: read A decided while the fill was held");
+      t = cycle + 6;
+      rts[b][idx].go_at = t;
+      rts[b][idx].data_at = t;
+      bid = push_op(2, LOP_READ, x, 1'b0, t + k);
+      wait_decided(aid, 200);
+      wait_decided(bid, 200);
+      if (ops[aid].decided && ops[bid].decided) begin
+        // A's replay entered S0 three cycles before its decision
+        gap = ops[bid].entry - (ops[aid].decide_cycle - 3);
+        seen[gap] = 1;
+        if (ops[bid].decide_cycle <= ops[aid].decide_cycle)
+          err($sformatf("r14 replay: B %0d cycles behind A's replay decided at %0d, A at %0d", gap,
+                        ops[bid].decide_cycle, ops[aid].decide_cycle));
+      end
+      hold_line.delete(x);
+      go_override.delete(x);
+      wait_quiet(2000, "r14 replay");
+      if (state_of(x) != LINE_E) err($sformatf("r14 replay: %s left in %s, expected E", hex(x), state_of(x).name()));
+    end
+    for (int gap = 1; gap <= 3; gap++) begin
+      if (!seen.exists(gap)) err($sformatf("r14 replay: no read reached S0 %0d cycles behind the replay", gap));
+    end
+    foreach (seen[gap]) $display("r14 replay: B reached S0 %0d cycles behind A's replay", gap);
+    note_covered("r14 read behind replay");
+  endtask
+
+  // R15: SNOOP AROUND AN OWNERSHIP-WRITE HIT
+  // A full ownership write W hits line X in E and writes M with a masked state write and no tag write. A SnpInv of X
+  // reaches S0 from two cycles before to three after W, one offset per line. The answer follows the order the two
+  // take in S0: RspIHitSE before W, then W misses and fills, and RspIFwdM after W, which leaves X invalid.
+  task automatic test_r15_snoop_own_write();
+    int b = 3;
+    int seen[int];
+    for (int k = 0; k < 8; k++) begin
+      line_addr_t x = line_of(bank_t'(b), set_t'(24 + k), tag_t'('h640 + k));
+      line_addr_t lines[$];
+      line_state_e states[$];
+      int wid;
+      int sid;
+      int t;
+      int gap;
+      lines.push_back(x);
+      states.push_back(LINE_E);
+      establish(lines, states);
+      wait_quiet(2000, "r15 own write setup");
+      go_override[x] = GO_E;
+      t = cycle + 6;
+      wid = push_op(0, LOP_WR_OWN, x, 1'b1, t);
+      sid = push_snoop(SNP_INV, x, t + k - 3);
+      wait_decided(wid, 400);
+      wait_answered(sid, 400);
+      wait_quiet(2000, "r15 own write");
+      go_override.delete(x);
+      if (!ops[wid].decided || !snoops[sid].answered) continue;
+      gap = snoops[sid].entry - ops[wid].entry;
+      seen[gap] = 1;
+      if (gap < 0 && snoops[sid].rsp != RSP_I_HIT_SE)
+        err($sformatf("r15 own write: snoop %0d cycles ahead of W answered %s, expected RSP_I_HIT_SE", -gap,
+                      snoops[sid].rsp.name()));
+      if (gap > 0 && snoops[sid].rsp != RSP_I_FWD_M)
+        err($sformatf("r15 own write: snoop %0d cycles behind W answered %s, expected RSP_I_FWD_M", gap,
+                      snoops[sid].rsp.name()));
+      if (gap < 0 && state_of(x) != LINE_M)
+        err($sformatf("r15 own write: %s is %s after the snoop and a filled write, expected M", hex(x),
+                      state_of(x).name()));
+      if (gap > 0 && state_of(x) != LINE_I)
+        err($sformatf("r15 own write: %s is %s after the snoop, expected I", hex(x), state_of(x).name()));
+    end
+    for (int gap = -2; gap <= 3; gap++) begin
+      if (gap != 0 && !seen.exists(gap))
+        err($sformatf("r15 own write: no snoop reached S0 %0d cycles from W", gap));
+    end
+    note_covered("r15 snoop around an ownership write");
+  endtask
+
+  // R15: READ AND SNOOP AROUND A SNOOP STATE CHANGE
+  // Sixteen lines fill one set: X in E, Z in M and the rest in E. A SnpInv of X takes X's way to I with a masked
+  // state write. Either a read miss of Y, a new line of the set, or a SnpData of Z reaches S0 from two cycles before
+  // to three after it, one offset per round. A read behind the snoop must take X's way, now the only invalid one,
+  // and a read ahead of it a pseudo-LRU victim. The SnpData must answer RspSFwdM and leave Z in S in every round, and
+  // the SnpInv RspIHitSE unless the read took X first. The model checks every victim and answer.
+  task automatic test_r15_snoop_change(bit second_snoop);
+    int b = 1;
+    int seen[int];
+    for (int k = 0; k < 8; k++) begin
+      int set = 90 + 8 * int'(second_snoop) + k;
+      line_addr_t lines[$];
+      line_state_e states[$];
+      line_addr_t x;
+      line_addr_t y = line_of(bank_t'(b), set_t'(set), tag_t'('h7f0 + k));
+      line_addr_t z;
+      int x_way;
+      int sid;
+      int id2 = -1;
+      int sid2 = -1;
+      int t;
+      int gap;
+      int entry2;
+      for (int i = 0; i < NumWays; i++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'(set), tag_t'('h740 + 16 * k + i)));
+        states.push_back((i == 1) ? LINE_M : LINE_E);
+      end
+      establish(lines, states);
+      wait_quiet(4000, "r15 snoop change setup");
+      x = lines[3];
+      z = lines[1];
+      x_way = find_way(b, x);
+      t = cycle + 6;
+      // snoops of a bank enter in push order
+      if (second_snoop && k < 2) sid2 = push_snoop(SNP_DATA, z, t + k - 2);
+      sid = push_snoop(SNP_INV, x, t);
+      if (second_snoop && k >= 2) sid2 = push_snoop(SNP_DATA, z, t + k - 2);
+      if (!second_snoop) id2 = push_op(0, LOP_READ, y, 1'b0, t + k - 2);
+      wait_answered(sid, 400);
+      if (second_snoop) wait_answered(sid2, 400);
+      else wait_decided(id2, 400);
+      wait_quiet(4000, "r15 snoop change");
+      if (!snoops[sid].answered) continue;
+      entry2 = second_snoop ? snoops[sid2].entry : ops[id2].entry;
+      gap = entry2 - snoops[sid].entry;
+      seen[gap] = 1;
+      if (second_snoop) begin
+        if (snoops[sid2].answered && snoops[sid2].rsp != RSP_S_FWD_M)
+          err($sformatf("r15 snoop change: SnpData of Z %0d cycles from the SnpInv answered %s, expected RSP_S_FWD_M",
+                        gap, snoops[sid2].rsp.name()));
+        if (state_of(z) != LINE_S)
+          err($sformatf("r15 snoop change: Z is %s after SnpData, expected S", state_of(z).name()));
+        if (snoops[sid].rsp != RSP_I_HIT_SE)
+          err($sformatf("r15 snoop change: SnpInv of X answered %s, expected RSP_I_HIT_SE", snoops[sid].rsp.name()));
+      end else if (gap > 0 && find_way(b, y) != x_way) begin
+        err($sformatf("r15 snoop change: read of Y %0d cycles behind the SnpInv took way %0d, expected X's way %0d",
+                      gap, find_way(b, y), x_way));
+      end
+      if (state_of(x) != LINE_I && !(second_snoop == 1'b0 && gap < 0 && find_way(b, y) == x_way))
+        err($sformatf("r15 snoop change: X is %s after SnpInv, expected I", state_of(x).name()));
+    end
+    for (int gap = -2; gap <= 3; gap++) begin
+      if (gap != 0 && !seen.exists(gap))
+        err($sformatf("r15 snoop change: the second op never reached S0 %0d cycles from the SnpInv", gap));
+    end
+    note_covered(second_snoop ? "r15 snoop around a snoop state change" : "r15 read around a snoop state change");
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -635,6 +806,10 @@
       "hit_under_miss": test_hit_under_miss();
       "parked_chain_order": test_parked_chain_order();
       "sweep_lost_lines": test_sweep_lost_lines();
+      "r14_read_behind_replay": test_r14_behind_replay();
+      "r15_snoop_own_write": test_r15_snoop_own_write();
+      "r15_read_around_snoop": test_r15_snoop_change(1'b0);
+      "r15_snoop_around_snoop": test_r15_snoop_change(1'b1);
       "alloc_hold_read": test_alloc_hold_wake(1'b0);
       "alloc_hold_upgrade": test_alloc_hold_wake(1'b1);
       default: begin
