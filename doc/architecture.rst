@@ -290,8 +290,9 @@ next-install wait needs no level, because a way in P always has a busy read trac
 A weak write waits for a weak slot, not for any write tracker. Woken by every retire, weak writes at the cap would
 replay only to be refused again and would take S0 slots from reads. The tag unit keeps its own record of which write
 trackers hold weak writes, set at allocation and cleared at retire, and a count of them. The count drops one cycle
-after the write-tracker unit's own count, and the retire itself wakes the waiters. Note that every parked weak write
-of every bank wakes for each freed slot, and all but one park again.
+after the write-tracker unit's own count, and the retire itself wakes the waiters. A freed slot takes one weak
+write, so each bank lets its parked weak writes leave one at a time, and only while no weak write of the bank is
+ready or replaying. Woken together, all but one would park again.
 
 Snoops that wait for an install park in the same buffer, so two entries are kept for them. AXI operations are
 admitted only while the free entries outnumber the new AXI operations in S1 to S3 plus those two, so AXI operations

@@ -111,10 +111,39 @@ module iny_tag_replay
     return result || !link_active;
   endfunction
 
-  for (genvar e = 0; e < ReplayDepth; e++) begin : g_wake
-    assign wake[e] = valid[e] && (wait_kind[e] != WAIT_NONE) && woken(
-        wait_kind[e], wait_idx[e], weak_write[e], parked[e].snoop
+  // One freed weak slot takes one weak write, so parked weak writes leave one at a time, and only while no weak
+  // write of the bank is ready or replaying. Woken together they would all replay and all but one park again.
+  logic [ReplayDepth-1:0] weak_waiting;
+  logic [ReplayDepth-1:0] weak_moving;
+  logic [ReplayDepth-1:0] weak_first;
+
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_weak
+    assign weak_waiting[e] = valid[e] && weak_write[e] && (wait_kind[e] == WAIT_WT_FREE) && woken(
+        WAIT_WT_FREE, wait_idx[e], 1'b1, 1'b0
     );
+    assign weak_moving[e] = valid[e] && weak_write[e] && (inflight[e] || wait_kind[e] == WAIT_NONE);
+  end
+  // Round robin, so a weak write parked in a high entry is not passed for ever by later ones.
+  logic [ReplayDepth-1:0] weak_request;
+
+  assign weak_request = (weak_moving != '0) ? '0 : weak_waiting;
+
+  iny_rr_arb #(
+      .Width(ReplayDepth)
+  ) u_weak_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(weak_request),
+      .advance(weak_request != '0),
+      .grant  (weak_first)
+  );
+
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_wake
+    assign wake[e] = valid[e] && (wait_kind[e] != WAIT_NONE) && (
+        (weak_write[e] && wait_kind[e] == WAIT_WT_FREE) ? (weak_first[e] || !link_active) :
+        woken(
+        wait_kind[e], wait_idx[e], weak_write[e], parked[e].snoop
+    ));
     assign ready[e] = valid[e] && !inflight[e] && (wait_kind[e] == WAIT_NONE);
   end
 
@@ -167,7 +196,9 @@ module iny_tag_replay
 
   // An op that parks on an event firing in the same cycle is stored ready.
   assign new_weak = (leave_op.src == SRC_PORT) && (leave_op.kind == LOP_WR_WEAK);
-  assign new_wait = woken(leave_wait, leave_wait_idx, new_weak, leave_op.src == SRC_SNOOP) ? WAIT_NONE : leave_wait;
+  assign new_wait = ((leave_wait != WAIT_WT_FREE || !new_weak) && woken(
+      leave_wait, leave_wait_idx, new_weak, leave_op.src == SRC_SNOOP
+  )) ? WAIT_NONE : leave_wait;
 
   // ENTRY STATE
   always_ff @(posedge clk) begin
