@@ -36,9 +36,12 @@ module iny_tag_replay
     input logic                       rt_retire_valid,
     input rd_trk_t                    rt_retire_idx,
     input logic    [RdTrkPerBank-1:0] rt_orphaned,
+    input logic                       rt_free_valid,
     input logic    [    NumWrTrk-1:0] wt_retiring,
     input logic    [    NumWrTrk-1:0] wt_orphaned,
     input logic                       wt_all_busy,
+    input logic                       wt_weak_room,
+    input logic                       wt_weak_freed,
     input logic    [   NumClfTrk-1:0] clf_retiring,
     input logic    [   NumClfTrk-1:0] clf_orphaned,
     input logic                       clf_all_busy,
@@ -84,6 +87,10 @@ module iny_tag_replay
   // WAKE CONDITIONS
   // An AXI op also wakes while its tracker is orphaned, and its replay then completes with SLVERR. A snoop
   // keeps waiting on an orphaned read tracker, because the late install still comes.
+  // An op that found no read tracker free also wakes on the free flag, because allocation can be held with no
+  // tracker of the bank busy, and then no retire comes.
+  // A weak write waits for a weak slot and then for a write tracker. Woken by any retire, it would replay only to
+  // meet the cap again and take S0 slots from reads.
   function automatic logic woken(wait_e kind, wait_idx_t idx, logic is_weak, logic is_snoop);
     logic result;
     unique case (kind)
@@ -93,18 +100,50 @@ module iny_tag_replay
       WAIT_WT: result = wt_retiring[wr_trk_t'(idx)] || wt_orphaned[wr_trk_t'(idx)];
       WAIT_CLF: result = clf_retiring[clf_trk_t'(idx)] || clf_orphaned[clf_trk_t'(idx)];
       WAIT_ENTRY: result = free_event && (free_entry == entry_t'(idx));
-      WAIT_WT_FREE: result = any_wt_retiring || (!is_weak && !wt_all_busy);
+      WAIT_WT_FREE:
+      result = is_weak ? (wt_weak_freed || (wt_weak_room && (any_wt_retiring || !wt_all_busy))) :
+          (any_wt_retiring || !wt_all_busy);
       WAIT_RT_FREE: result = rt_retire_valid;
       WAIT_CLF_FREE: result = (clf_retiring != '0) || !clf_all_busy;
+      WAIT_RT_ALLOC: result = rt_retire_valid || rt_free_valid;
       default: result = 1'b1;
     endcase
     return result || !link_active;
   endfunction
 
-  for (genvar e = 0; e < ReplayDepth; e++) begin : g_wake
-    assign wake[e] = valid[e] && (wait_kind[e] != WAIT_NONE) && woken(
-        wait_kind[e], wait_idx[e], weak_write[e], parked[e].snoop
+  // One freed weak slot takes one weak write, so parked weak writes leave one at a time, and only while no weak
+  // write of the bank is ready or replaying. Woken together they would all replay and all but one park again.
+  logic [ReplayDepth-1:0] weak_waiting;
+  logic [ReplayDepth-1:0] weak_moving;
+  logic [ReplayDepth-1:0] weak_first;
+
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_weak
+    assign weak_waiting[e] = valid[e] && weak_write[e] && (wait_kind[e] == WAIT_WT_FREE) && woken(
+        WAIT_WT_FREE, wait_idx[e], 1'b1, 1'b0
     );
+    assign weak_moving[e] = valid[e] && weak_write[e] && (inflight[e] || wait_kind[e] == WAIT_NONE);
+  end
+  // Round robin, so a weak write parked in a high entry is not passed for ever by later ones.
+  logic [ReplayDepth-1:0] weak_request;
+
+  assign weak_request = (weak_moving != '0) ? '0 : weak_waiting;
+
+  iny_rr_arb #(
+      .Width(ReplayDepth)
+  ) u_weak_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(weak_request),
+      .advance(weak_request != '0),
+      .grant  (weak_first)
+  );
+
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_wake
+    assign wake[e] = valid[e] && (wait_kind[e] != WAIT_NONE) && (
+        (weak_write[e] && wait_kind[e] == WAIT_WT_FREE) ? (weak_first[e] || !link_active) :
+        woken(
+        wait_kind[e], wait_idx[e], weak_write[e], parked[e].snoop
+    ));
     assign ready[e] = valid[e] && !inflight[e] && (wait_kind[e] == WAIT_NONE);
   end
 
@@ -157,7 +196,9 @@ module iny_tag_replay
 
   // An op that parks on an event firing in the same cycle is stored ready.
   assign new_weak = (leave_op.src == SRC_PORT) && (leave_op.kind == LOP_WR_WEAK);
-  assign new_wait = woken(leave_wait, leave_wait_idx, new_weak, leave_op.src == SRC_SNOOP) ? WAIT_NONE : leave_wait;
+  assign new_wait = ((leave_wait != WAIT_WT_FREE || !new_weak) && woken(
+      leave_wait, leave_wait_idx, new_weak, leave_op.src == SRC_SNOOP
+  )) ? WAIT_NONE : leave_wait;
 
   // ENTRY STATE
   always_ff @(posedge clk) begin

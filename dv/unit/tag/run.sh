@@ -19,10 +19,16 @@ tests=(
   "r14_snoop_behind_install 42"
   "r14_read_behind_install 43"
   "r15_own_write_victim 44"
+  "r14_read_behind_replay 45"
+  "r15_snoop_own_write 46"
+  "r15_read_around_snoop 47"
+  "r15_snoop_around_snoop 48"
   "snoop_rows 51"
   "hit_under_miss 61"
   "parked_chain_order 71"
   "sweep_lost_lines 81"
+  "alloc_hold_read 91"
+  "alloc_hold_upgrade 92"
 )
 
 passed=0
