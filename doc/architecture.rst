@@ -359,9 +359,12 @@ Messages that ``iny_h2d_in`` drops for a busy read tracker are logged with that 
 exports its allocations, and ``iny_h2d_in`` writes the line into a register file per bank. The copy is read after the
 three error queues (two Rsp lanes and Data) are merged, so one read per cycle is enough, and the event reaches the
 log two cycles later than the merge. A tracker seen busy in the check stage may retire in that cycle and be allocated
-again before the read. To avoid logging the new line, ``iny_h2d_in`` holds ``free_valid`` low in every bank from the
-cycle after such a drop until the cycle of the read, which costs allocations only while the host sends illegal
-messages. A busy CLFlush tracker's line is taken from ``iny_clflush`` in the check stage. CacheFlushed has no line and
+again before the read. To avoid logging the new line, ``iny_h2d_in`` raises ``alloc_hold`` from the cycle after such
+a drop until the cycle of the read, and a bank then allocates only while it has more than ``RtLineLookupWindow`` (16)
+free trackers. The free list is a FIFO with one push per cycle and the read comes at most 15 cycles after the check,
+so a tracker freed in that time sits behind at least 16 others and cannot be taken again before the read. A host that
+keeps sending illegal messages therefore slows allocation in nearly full banks and never stops it. A port operation
+that finds no free read tracker parks until one frees or the hold ends. A busy CLFlush tracker's line is taken from ``iny_clflush`` in the check stage. CacheFlushed has no line and
 logs address 0.
 
 A tracker without a CQID is simply one whose request has not been issued. It matches lookups, a snoop cancels it

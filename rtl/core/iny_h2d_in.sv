@@ -40,6 +40,13 @@ module iny_h2d_in
   localparam int unsigned DataCreditW = $clog2(H2dDataDepth + 1);
   localparam int unsigned LookupCountW = $clog2(NumErrInputs * ErrQueueDepth + 2);
 
+  // A dropped message reaches the line-copy read at most this many cycles after its check: apply,
+  // queue, a full queue ahead of it in round robin with the others, and the pick.
+  localparam int unsigned LookupWaitMax = 3 + NumErrInputs * ErrQueueDepth;
+  if (LookupWaitMax > RtLineLookupWindow) begin : g_bad_window
+    $error("iny_h2d_in line lookups can outlast RtLineLookupWindow");
+  end
+
   typedef enum logic [2:0] {
     DEST_NONE,
     DEST_RD,
