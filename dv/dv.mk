@@ -16,15 +16,27 @@ DV_RTL_SRC    = $(shell sed -e 's/\#.*//' -e 's://.*::' $(DV_FILE_LISTS) 2>/dev/
 
 DV_VERILATOR_FLAGS := --cc --exe --build -j $(DV_JOBS) --top-module iny_dcoh \
 	--x-initial unique --x-assign unique --assert -O2 -Wno-fatal
+DV_COV_FLAGS       := --coverage-line --coverage-user
 
-.PHONY: sim sim-test
+# With TEST_COVERAGE=1 the test harness carries the coverage counters and make test keeps every run's counts,
+# so that make coverage reports on those runs instead of building and running a second harness (CI does this).
+TEST_COVERAGE ?= 0
+DV_SIM_FLAGS  := $(DV_VERILATOR_FLAGS) $(if $(filter 1,$(TEST_COVERAGE)),$(DV_COV_FLAGS))
+
+.PHONY: sim sim-test dv-flags-force
 
 sim: $(DV_SIM_BIN)
 
-$(DV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) dv/dv.mk
+# The stamp is rewritten only when the options change, so switching TEST_COVERAGE rebuilds the harness.
+$(DV_OBJ_DIR)/options.txt: dv-flags-force
+	@mkdir -p $(@D)
+	@echo '$(subst -j $(DV_JOBS),,$(DV_SIM_FLAGS))' | cmp -s - $@ || echo '$(subst -j $(DV_JOBS),,$(DV_SIM_FLAGS))' > $@
+
+$(DV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) dv/dv.mk \
+		$(DV_OBJ_DIR)/options.txt
 	@test -f $(DV_RTL_F) || { echo "dv.mk: missing $(DV_RTL_F)"; exit 1; }
 	@mkdir -p $(DV_OBJ_DIR) $(dir $(DV_SIM_BIN))
-	verilator $(DV_VERILATOR_FLAGS) $(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_OBJ_DIR) \
+	verilator $(DV_SIM_FLAGS) $(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_OBJ_DIR) \
 		-CFLAGS "-std=c++17 -I$(abspath dv/sim) -I$(abspath $(DV_MODEL_DIR)) -I$(abspath sw)" \
 		-o $(abspath $(DV_SIM_BIN)) \
 		$(abspath $(DV_SIM_SRC)) $(abspath $(DV_MODEL_SRC))
@@ -47,7 +59,7 @@ sim-cov: $(DV_COV_SIM_BIN)
 $(DV_COV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) dv/dv.mk
 	@test -f $(DV_RTL_F) || { echo "dv.mk: missing $(DV_RTL_F)"; exit 1; }
 	@mkdir -p $(DV_COV_OBJ_DIR) $(dir $(DV_COV_SIM_BIN))
-	verilator $(subst -j $(DV_JOBS),-j $(DV_COV_JOBS),$(DV_VERILATOR_FLAGS)) --coverage-line --coverage-user \
+	verilator $(subst -j $(DV_JOBS),-j $(DV_COV_JOBS),$(DV_VERILATOR_FLAGS)) $(DV_COV_FLAGS) \
 		$(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_COV_OBJ_DIR) \
 		-CFLAGS "-std=c++17 -I$(abspath dv/sim) -I$(abspath $(DV_MODEL_DIR)) -I$(abspath sw)" \
 		-o $(abspath $(DV_COV_SIM_BIN)) \

@@ -31,30 +31,54 @@ jobs=${COVERAGE_JOBS:-$(( cores < free_mb / 600 ? cores : free_mb / 600 ))}
 echo "coverage: $jobs jobs"
 
 # BUILD AND RUN
-# The tag unit testbench builds and runs in the background, one test at a time, beside the harness build
-# and the top-level list.
-rm -rf "$runs" "$out/logs"
-mkdir -p "$runs"
-start=$SECONDS
-TAG_UNIT_OBJ=$tag_obj TAG_UNIT_VFLAGS="--coverage-line --coverage-user" TAG_UNIT_COV_DIR=$runs \
-  dv/unit/tag/run.sh > "$out/tag_unit.log" 2>&1 &
-tag_pid=$!
+# The tag unit testbench builds and runs in the background, beside the harness build and the top-level list.
+# With TEST_COVERAGE=1 make test has already run both suites on the instrumented builds, and its counts and
+# logs in obj/vcov are taken instead. They must be newer than both binaries.
+if [ "${TEST_COVERAGE:-0}" = 1 ]; then
+  for file in "$out/top.log" "$out/tag_unit.log" obj/iny_sim "$tag_obj/Vtb_iny_tag"; do
+    [ -f "$file" ] || fail_all "TEST_COVERAGE=1 but $file is missing, run make test with TEST_COVERAGE=1 first"
+  done
+  grep -q -- '--coverage-line --coverage-user' obj/vsim/options.txt 2>/dev/null \
+    || fail_all "obj/iny_sim was not built with coverage, run make test with TEST_COVERAGE=1 first"
+  for log in "$out/top.log" "$out/tag_unit.log"; do
+    for binary in obj/iny_sim "$tag_obj/Vtb_iny_tag"; do
+      [ "$log" -nt "$binary" ] || fail_all "$log is older than $binary, run make test with TEST_COVERAGE=1 again"
+    done
+  done
+  echo "coverage: counts of the runs of make test"
+  tally_rc() {
+    local tally
+    tally=$(sed -nE 's/^([0-9]+) passed, ([0-9]+) failed$/\2/p' "$1" | tail -n 1)
+    [ -n "$tally" ] && [ "$tally" -eq 0 ]
+  }
+  tally_rc "$out/top.log"
+  top_rc=$?
+  tally_rc "$out/tag_unit.log"
+  tag_rc=$?
+else
+  rm -rf "$runs" "$out/logs"
+  mkdir -p "$runs"
+  start=$SECONDS
+  TAG_UNIT_OBJ=$tag_obj TAG_UNIT_VFLAGS="--coverage-line --coverage-user" TAG_UNIT_COV_DIR=$runs \
+    dv/unit/tag/run.sh > "$out/tag_unit.log" 2>&1 &
+  tag_pid=$!
 
-if ! make --no-print-directory "$bin" DV_COV_JOBS="$jobs" > obj/cov_build.log 2>&1; then
-  tail -n 20 obj/cov_build.log
+  if ! make --no-print-directory "$bin" DV_COV_JOBS="$jobs" > obj/cov_build.log 2>&1; then
+    tail -n 20 obj/cov_build.log
+    wait "$tag_pid"
+    fail_all "harness build failed, see obj/cov_build.log"
+  fi
+  echo "coverage: harness build $((SECONDS - start))s"
+
+  start=$SECONDS
+  INY_COV_DIR=$runs DV_TEST_TIMEOUT=${DV_TEST_TIMEOUT:-900} DV_SIM_BIN=$bin DV_TEST_JOBS=$jobs \
+    DV_TEST_LOGS=$out/logs bash dv/run_tests.sh > "$out/top.log" 2>&1
+  top_rc=$?
+  echo "coverage: top-level runs $((SECONDS - start))s with $jobs jobs"
   wait "$tag_pid"
-  fail_all "harness build failed, see obj/cov_build.log"
+  tag_rc=$?
+  echo "coverage: tag unit build and runs ended $((SECONDS - start))s after the top-level runs began"
 fi
-echo "coverage: harness build $((SECONDS - start))s"
-
-start=$SECONDS
-INY_COV_DIR=$runs DV_TEST_TIMEOUT=${DV_TEST_TIMEOUT:-900} DV_SIM_BIN=$bin DV_TEST_JOBS=$jobs \
-  DV_TEST_LOGS=$out/logs bash dv/run_tests.sh > "$out/top.log" 2>&1
-top_rc=$?
-echo "coverage: top-level runs $((SECONDS - start))s with $jobs jobs"
-wait "$tag_pid"
-tag_rc=$?
-echo "coverage: tag unit build and runs ended $((SECONDS - start))s after the top-level runs began"
 
 problem=""
 if [ "$top_rc" -ne 0 ]; then

@@ -6,11 +6,20 @@ mkdir -p obj/test
 passed=0
 failed=0
 
-run_suite() {
-  local name=$1
-  shift
-  local log=obj/test/$name.log
-  "$@" 2>&1 | tee "$log"
+# With TEST_COVERAGE=1 the suites run on the coverage-instrumented builds and leave their counts, logs and
+# tallies in obj/vcov for make coverage. The instrumented runs are slower, so they get the coverage time limit.
+cov=obj/vcov
+tag_env=()
+top_env=()
+if [ "${TEST_COVERAGE:-0}" = 1 ]; then
+  rm -rf "$cov/runs" "$cov/logs" "$cov/top.log" "$cov/tag_unit.log"
+  mkdir -p "$cov/runs"
+  tag_env=(TAG_UNIT_OBJ=obj/unit_tag_cov "TAG_UNIT_VFLAGS=--coverage-line --coverage-user" TAG_UNIT_COV_DIR="$cov/runs")
+  top_env=(INY_COV_DIR="$cov/runs" DV_TEST_LOGS="$cov/logs" DV_TEST_TIMEOUT="${DV_TEST_TIMEOUT:-900}")
+fi
+
+tally_of() {
+  local name=$1 log=$2
   local tally
   tally=$(sed -nE 's/^(model: )?([0-9]+) passed, ([0-9]+) failed$/\2 \3/p' "$log" | tail -n 1)
   if [ -z "$tally" ]; then
@@ -23,9 +32,30 @@ run_suite() {
   failed=$((failed + f))
 }
 
+run_suite() {
+  local name=$1
+  shift
+  "$@" 2>&1 | tee "obj/test/$name.log"
+  tally_of "$name" "obj/test/$name.log"
+}
+
+# TAG UNIT BESIDE THE TOP LEVEL
+# The tag testbench build is mostly one large file, so it runs in the background while the top-level list
+# takes the other cores. Its log is printed when both are done.
+env "${tag_env[@]}" dv/unit/tag/run.sh > obj/test/tag_unit.log 2>&1 &
+tag_pid=$!
+
 run_suite model make --no-print-directory model-selftest
-run_suite tag_unit dv/unit/tag/run.sh
-run_suite top bash dv/run_tests.sh
+run_suite top env "${top_env[@]}" bash dv/run_tests.sh
+
+wait "$tag_pid"
+cat obj/test/tag_unit.log
+tally_of tag_unit obj/test/tag_unit.log
+
+if [ "${TEST_COVERAGE:-0}" = 1 ]; then
+  cp obj/test/top.log "$cov/top.log"
+  cp obj/test/tag_unit.log "$cov/tag_unit.log"
+fi
 
 echo "test: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
