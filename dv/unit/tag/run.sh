@@ -60,7 +60,7 @@ elif [ ! -f rtl/core/iny_tag.sv ]; then
   build_error="rtl/core/iny_tag.sv missing"
 # TAG_UNIT_VFLAGS adds build options (the coverage build), TAG_UNIT_COV_DIR collects each run's counts.
 # shellcheck disable=SC2086
-elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j "$(scripts/jobs.sh 600)" ${TAG_UNIT_VFLAGS:-} \
+elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j "${TAG_UNIT_JOBS:-$(scripts/jobs.sh 600)}" ${TAG_UNIT_VFLAGS:-} \
   --top-module tb_iny_tag -Idv/unit/tag -Mdir "$obj" -o Vtb_iny_tag "${srcs[@]}" > "$obj/build.log" 2>&1; then
   build_error="build failed, see $obj/build.log"
 elif [ ! -x "$bin" ]; then
@@ -68,6 +68,33 @@ elif [ ! -x "$bin" ]; then
 fi
 
 # RUN
+# The tests are independent, so they run several at a time, and the verdicts are read in list order.
+jobs=${TAG_TEST_JOBS:-$(scripts/jobs.sh 200)}
+
+run_test() {
+  local name=$1 seed=$2
+  local cov_arg=()
+  [ -n "${TAG_UNIT_COV_DIR:-}" ] && cov_arg=(+verilator+coverage+file+"$TAG_UNIT_COV_DIR/tag_$name.dat")
+  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$name" +seed="$seed" \
+    "${cov_arg[@]}" > "$obj/$name.log" 2>&1
+  echo $? > "$obj/$name.rc"
+}
+
+if [ -z "$build_error" ]; then
+  running=0
+  for entry in "${tests[@]}"; do
+    read -r name seed <<< "$entry"
+    rm -f "$obj/$name.rc"
+    run_test "$name" "$seed" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+fi
+
 for entry in "${tests[@]}"; do
   read -r name seed <<< "$entry"
   if [ -n "$build_error" ]; then
@@ -77,13 +104,9 @@ for entry in "${tests[@]}"; do
   fi
 
   log=$obj/$name.log
-  cov_arg=()
-  [ -n "${TAG_UNIT_COV_DIR:-}" ] && cov_arg=(+verilator+coverage+file+"$TAG_UNIT_COV_DIR/tag_$name.dat")
-  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$name" +seed="$seed" \
-    "${cov_arg[@]}" > "$log" 2>&1
-  rc=$?
+  rc=$(cat "$obj/$name.rc" 2>/dev/null || echo "no exit status")
   verdict=$(grep -E "^(PASS|FAIL) $name" "$log" | tail -n 1)
-  if [ $rc -eq 0 ] && [ "$verdict" = "PASS $name" ]; then
+  if [ "$rc" = 0 ] && [ "$verdict" = "PASS $name" ]; then
     if [ -n "${known[$name]+x}" ]; then
       echo "PASS $name (listed in dv/unit/tag/known_failures.txt, remove it there)"
     else
@@ -94,7 +117,7 @@ for entry in "${tests[@]}"; do
   fi
   if [ -n "$verdict" ] && [ "${verdict:0:4}" = "FAIL" ]; then
     reason=${verdict#"FAIL $name: "}
-  elif [ $rc -eq 124 ]; then
+  elif [ "$rc" = 124 ]; then
     reason="timed out after ${limit}s"
   else
     reason=$(grep -m 1 -E "%Error|Assertion failed" "$log")
