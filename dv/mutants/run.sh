@@ -11,6 +11,19 @@ limit=${MUTANT_TIMEOUT:-900}
 jobs=${MUTANT_JOBS:-2}
 most_waived=2
 
+# MUTANT_JOBS_FILE, when set, holds the current job count and is read again before each row starts, so that a
+# caller running other work beside the rows can hand them more jobs later. MUTANT_JOBS stays the upper bound.
+jobs_now() {
+  local now=""
+  [ -n "${MUTANT_JOBS_FILE:-}" ] && now=$(cat "$MUTANT_JOBS_FILE" 2>/dev/null)
+  case $now in
+    '' | *[!0-9]*) now=$jobs ;;
+  esac
+  [ "$now" -gt "$jobs" ] && now=$jobs
+  [ "$now" -ge 1 ] || now=1
+  echo "$now"
+}
+
 # The design is compiled without optimization in the mutant builds, because its compile costs far more than
 # the slower run. The harness objects, compiled once, keep -O1.
 verilator_opt=${MUTANT_VERILATOR_OPT:--O2}
@@ -70,7 +83,7 @@ build_common() {
         sed -n 's/^\(.\+\)$/\1.o/p' | sort -u) &&
       [ -n "$objects" ] &&
       # shellcheck disable=SC2086
-      compile "$jobs" "$common_opt" $objects
+      compile "$(jobs_now)" "$common_opt" $objects
   ) > "$dir/build.log" 2>&1 || return 1
   cp "$dir"/vsim/*.o "$dir/vsim/Viny_dcoh.h" "$dir/"
   rm -rf "$dir/vsim" "$dir/rtl"
@@ -261,12 +274,12 @@ running=0
 for row in "${selected[@]}"; do
   # split on a unit separator, because bash merges runs of tabs and would lose an empty waiver
   IFS=$'\x1f' read -r id file line old new class test waiver origin <<< "${row//$'\t'/$'\x1f'}"
-  run_row "$id" "$file" "$old" "$new" "$test" &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
+  while [ "$running" -ge "$(jobs_now)" ]; do
     wait -n
     running=$((running - 1))
-  fi
+  done
+  run_row "$id" "$file" "$old" "$new" "$test" &
+  running=$((running + 1))
 done
 wait
 
@@ -322,7 +335,7 @@ if [ "$waived" -gt "$most_waived" ]; then
 fi
 echo "mutants: $killed killed, $survived survived, $missing not applicable"
 [ "$other" -eq 0 ] || echo "mutants: $other with no verdict (build error, time-out, crash or unusable test)"
-echo "mutants: $((SECONDS - start))s for ${#selected[@]} rows, $jobs at a time"
+echo "mutants: $((SECONDS - start))s for ${#selected[@]} rows, up to $jobs at a time"
 echo "mutants: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
 exit
