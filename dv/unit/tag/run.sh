@@ -53,15 +53,40 @@ done
 srcs+=(dv/unit/tag/tb_iny_tag.sv)
 
 # BUILD
+# The test program's initial blocks become one coroutine of some 180,000 lines, which takes g++ far longer
+# at -Os than the whole design does. Files that hold nothing but initial coroutines are compiled at -O0, and
+# without the precompiled header, which is built for -Os and would be refused. Files that also hold the
+# design's evaluation keep -Os.
+build_jobs=${TAG_UNIT_JOBS:-$(scripts/jobs.sh 600)}
+initial_opt=${TAG_UNIT_INITIAL_OPT:--O0}
+
+build() {
+  # TAG_UNIT_VFLAGS adds build options (the coverage build), TAG_UNIT_COV_DIR collects each run's counts.
+  # shellcheck disable=SC2086
+  verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j "$build_jobs" \
+    ${TAG_UNIT_VFLAGS:-} --top-module tb_iny_tag -Idv/unit/tag -Mdir "$obj" -o Vtb_iny_tag "${srcs[@]}" || return 1
+  local file
+  : > "$obj/initial_opt.mk"
+  for file in $(cd "$obj" && awk '
+      FNR == 1 { if (all > 0 && all == initial) print name; name = FILENAME; all = 0; initial = 0 }
+      /^[A-Za-z].*\) \{$/ { all++ }
+      /^VlCoroutine Vtb_iny_tag___024root___eval_initial__.*\) \{$/ { initial++ }
+      END { if (all > 0 && all == initial) print name }' Vtb_iny_tag___024root__*.cpp); do
+    {
+      echo "${file%.cpp}.o: OPT_FAST := $initial_opt"
+      echo "${file%.cpp}.o: VK_PCH_I_FAST := -include Vtb_iny_tag__pch.h"
+    } >> "$obj/initial_opt.mk"
+  done
+  echo "run.sh: compiled at $initial_opt: $(sed -n 's/\.o: OPT_FAST.*//p' "$obj/initial_opt.mk" | tr '\n' ' ')"
+  make -C "$obj" -f Vtb_iny_tag.mk -f initial_opt.mk -j "$build_jobs" Vtb_iny_tag
+}
+
 build_error=""
 if ! command -v verilator > /dev/null; then
   build_error="verilator not found"
 elif [ ! -f rtl/core/iny_tag.sv ]; then
   build_error="rtl/core/iny_tag.sv missing"
-# TAG_UNIT_VFLAGS adds build options (the coverage build), TAG_UNIT_COV_DIR collects each run's counts.
-# shellcheck disable=SC2086
-elif ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -j "${TAG_UNIT_JOBS:-$(scripts/jobs.sh 600)}" ${TAG_UNIT_VFLAGS:-} \
-  --top-module tb_iny_tag -Idv/unit/tag -Mdir "$obj" -o Vtb_iny_tag "${srcs[@]}" > "$obj/build.log" 2>&1; then
+elif ! build > "$obj/build.log" 2>&1; then
   build_error="build failed, see $obj/build.log"
 elif [ ! -x "$bin" ]; then
   build_error="no binary after the build"
