@@ -9,6 +9,11 @@ second set (S) came from a later pass over the fixed plan and settles rules
 that the interface specification states. Rows R14 to R17 came from the review
 of a later revision, which binds write CQIDs to write trackers only at request
 issue and removes the set-hazard stall in favour of same-set forwarding.
+Rows R18 to R26 came from the review of five smaller changes: the
+oldest-first D2H Rsp pick, the wakes of weak writes and of operations
+waiting for a free read tracker, and three mechanisms built without review
+before (the allocation hold for the line lookup of illegal messages, stale
+counts at link-down and per-bank ECC error lanes).
 
 Severity is high where data is lost, ownership is duplicated or the block
 can hang, and medium where a message goes out that should not.
@@ -256,6 +261,109 @@ model-checking runs of ``make rumur``.
        bound, and each dirty line reaches the host once after the host
        answers again. ``wr_cqids_held_1`` does the same with every write
        CQID held by an orphan.
+   * - R18
+     - An age matrix that writes only the row of a new snoop tracker keeps a
+       bit from the tracker's previous use. Tracker 9 waits for an install
+       while tracker 5 is answered and reused. Each row then calls the
+       other older, and when both become ready neither is picked. D2H Rsp
+       stops and every later snoop waits behind them.
+     - high
+     - The matrix keeps one bit per pair of trackers, written whenever
+       either is allocated, so the order cannot contradict itself.
+     - Assertion ``a_age_order`` (the matrix against the accept cycles of
+       every pair of busy trackers) and ``a_rsp_oldest`` in every
+       simulation. ``snoop_rsp_count_1`` part (c) reuses trackers around a
+       snoop that waits for its install.
+   * - R19
+     - With oldest-first responses, a snoop of another bank that waited for
+       an install becomes ready in the same cycle as snoop A, which has
+       four snoops ahead in its bank, and goes first. A takes 17 cycles,
+       although the old arrival rule (at most five outstanding per bank)
+       promised 16. A pick that added a register stage would do the same.
+     - medium
+     - The bound counts every older unanswered snoop of any bank, and the
+       arrival rule is at most five snoops outstanding in the whole block.
+       The pick is made in the cycle the result arrives, with no new stage.
+     - The snoop latency report of every scenario checks each snoop
+       against the new bound and its arrival rule.
+   * - R20
+     - The oldest ready response is on offer and transfers. In that cycle
+       it is still the oldest pending one, so it is picked again and sent
+       twice. Separately, an offer held across a link-down goes out after
+       recovery with a UQID from before it.
+     - high
+     - The pending bit clears on the transfer and the pick uses the
+       registered pending vector, so a transferred response is never
+       offered again. D2H valids are low from the link-down on, and
+       recovery clears the pending responses.
+     - ``snoop_rsp_count_1`` parts (a), (b) and (d) count the responses
+       per UQID, back to back and across two link-downs.
+   * - R21
+     - A weak write over the weak cap that wakes only on the retire of a
+       weak write tracker misses that retire when it falls in the cycle
+       the write parks, and never wakes when the cap is raised while
+       orphans hold every weak slot.
+     - high
+     - A parked weak write wakes while the live weak count is below the
+       live cap and a write tracker is free or retiring, or when a weak
+       tracker retired in the cycle before. Parked weak writes of a bank
+       leave one at a time in round robin, so a freed slot is not taken by
+       a burst of replays.
+     - ``weak_cap_wake_1`` (cap 1, ExtCmp from four cycles before to four
+       after the second write, and a cap raise with orphaned holders).
+   * - R22
+     - An operation that needs a read tracker reaches S3 while allocation
+       is held for a line lookup, and parks until a read tracker of its
+       bank retires. In a bank with no busy read tracker none ever does.
+       A wake on the rising edge of the free flag has the same fault when
+       the edge comes in the cycle the operation parks.
+     - high
+     - A separate wait kind for a free read tracker wakes on a retire of
+       the bank or while the bank's free flag is high, checked every
+       cycle. The wait for a fill's install keeps its own kind.
+     - ``illegal_busy_read_1`` to ``_3``, ``read_tracker_after_hold_1``,
+       tag unit tests ``alloc_hold_read`` and ``alloc_hold_upgrade``,
+       assertion ``a_rt_alloc_wakes``.
+   * - R23
+     - A host sends a message that is illegal for a busy read tracker every
+       other cycle. The allocation holds overlap, so no bank allocates a
+       read tracker for as long as the host does so.
+     - medium
+     - A bank is held only while it has at most 16 free trackers. The free
+       list is a FIFO with one push per cycle, and the line is read at most
+       15 cycles after the check, so a tracker freed meanwhile cannot be
+       taken again before the read.
+     - ``illegal_storm_1``: 5,000 illegal messages over 10,000 cycles under
+       streamed reads, which must keep completing.
+   * - R24
+     - After a link-down, a W beat walker that was stale at the pulse
+       pushes a line into a queue after the pulse, where the stale count
+       does not include it. A descriptor on an ordered ID then goes to the
+       host with OKAY while its packet fails.
+     - high
+     - No change. The case was run and the walker's pushes after the
+       pulse already fail, so both writes end with SLVERR.
+     - ``link_down_fence_1``: packet and descriptor across a link-down with
+       the link up again during the sweep and W beats after the ports
+       open, and a 16-line read burst with full lane queues.
+   * - R25
+     - A read of a line with an ECC error waits at the head of its bank's
+       queue and is read from the array again every cycle. If each read
+       reports its error, one AXI read counts two to four times.
+     - low
+     - No change. The error is counted once per line read that issues.
+     - ``ecc_count_once_1``: single and double-bit errors read among 0 to
+       31 hits of other banks on one port.
+   * - R26
+     - Every weak slot is held by an orphaned weak write whose host never
+       answers. A weak write waiting for a slot waits until a link-down,
+       and the specification promises no timeout for an operation that
+       holds no tracker.
+     - medium
+     - None in the design. With the wake of R21 a raise of
+       ``WEAK_WRITE_CAP`` frees the wait. Without one the write waits, and
+       this is listed as a known issue.
+     - ``weak_cap_wake_1`` checks the cap raise.
    * - S1
      - The host sends GO-E and then a snoop for the same line, and the link
        layer presents the snoop before the GO. No internal rule can help,
