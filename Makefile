@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab rumur model coverage formal mutants synth pnr clean
+.PHONY: all lint test elab rumur model coverage formal mutants synth pnr gls xreset clean
 
 all: lint test elab
 
@@ -35,6 +35,12 @@ formal:
 
 pnr:
 	scripts/pnr.sh
+
+gls:
+	scripts/gls.sh
+
+xreset:
+	scripts/xreset.sh
 
 clean:
 	rm -rf obj

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# make gls: one top-level test on the synthesized 256 KiB netlist in the Verilator harness.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+repo=$(pwd)
+
+test_name=${INY_GLS_TEST:-rw_one_line_1}
+limit=${INY_GLS_TIMEOUT:-7200}
+work=obj/gls
+bin=$work/iny_sim_gls
+mkdir -p "$work"
+
+for tool in verilator make timeout /usr/bin/time; do
+  command -v "$tool" >/dev/null || { echo "gls: $tool not found"; exit 1; }
+done
+netlist=$(scripts/gls_netlist.sh) || { echo "gls: no netlist"; exit 1; }
+
+# CELL AND MACRO MODELS
+# Verilator reads the ASAP7 user-defined primitives and ignores the specify blocks, whose delayed
+# clock and data nets it joins to the cell pins.
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+shopt -s nullglob
+cell_models=("$cells"/*RVT*.v)
+[ "${#cell_models[@]}" -gt 0 ] || { echo "gls: no RVT cell models in $cells"; exit 1; }
+macro_models=()
+for macro in fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeram_256x128 fakeregfile_64x64; do
+  [ -f "dv/gls/$macro.sv" ] || { echo "gls: missing model dv/gls/$macro.sv"; exit 1; }
+  macro_models+=("$repo/dv/gls/$macro.sv")
+done
+
+# HARNESS BUILD
+# The bound checkers name RTL modules, which the flat netlist does not contain, so they are left out.
+files=$work/iny_dcoh_gls.f
+{
+  echo "--timescale 1ns/10ps"
+  echo "-Wno-SPECIFYIGN"
+  echo "-Wno-TIMESCALEMOD"
+  printf '%s\n' "${cell_models[@]}" "${macro_models[@]}" "$netlist"
+} > "$files.new"
+cmp -s "$files.new" "$files" && rm "$files.new" || mv "$files.new" "$files"
+
+build_start=$SECONDS
+if ! /usr/bin/time -f "%e s %M KiB" -o "$work/build.time" \
+    make --no-print-directory "$bin" DV_RTL_F="$files" DV_CHK_F= DV_OBJ_DIR="$work/vsim" DV_SIM_BIN="$bin" \
+    > "$work/build.log" 2>&1; then
+  grep -m10 -E '%Error|error:' "$work/build.log" || tail -20 "$work/build.log"
+  echo "gls: harness build failed, see $work/build.log"
+  exit 1
+fi
+echo "gls: harness built in $((SECONDS - build_start)) s ($(cat "$work/build.time"))"
+
+# TEST
+args=$(awk -v name="$test_name" '$1 == name { $1 = ""; print; exit }' dv/tests/list.txt)
+[ -n "$args" ] || { echo "gls: $test_name is not in dv/tests/list.txt"; exit 1; }
+log=$work/$test_name.log
+rc=0
+# shellcheck disable=SC2086
+/usr/bin/time -f "%e s %M KiB" -o "$work/$test_name.time" timeout "$limit" "$bin" $args > "$log" 2>&1 || rc=$?
+grep -E '^iny_sim: ' "$log" || true
+if [ "$rc" -eq 0 ] && grep -q "^iny_sim: PASS scenario=" "$log"; then
+  echo "PASS gls $test_name ($(cat "$work/$test_name.time"))"
+  exit 0
+fi
+[ "$rc" -eq 124 ] && echo "gls: $test_name timed out after ${limit} s"
+grep -m5 -E '^(ERROR|%Error|scoreboard: cycle)' "$log" || true
+echo "FAIL gls $test_name (exit status $rc, log $log)"
+exit 1
