@@ -51,6 +51,8 @@ Python 3. `make formal` also needs SymbiYosys with yices and bitwuzla.
 | `make rumur` | the two Murphi models (installs the Debian package `rumur` if missing; outside CI) |
 | `make synth` | the full 1 MiB build through the OpenROAD flow's synthesis step for ASAP7, then OpenSTA at the slow corner at 425 MHz; prints cells, area, macros, worst slack and the 20 worst paths (outside CI, about 45 minutes) |
 | `make pnr` | the OpenROAD flow from synthesis to routing for each unit of the 256 KiB build alone (`syn/unit.mk`, `syn/unit.sdc`), OpenSTA at both corners, then one table row per unit (outside CI) |
+| `make gls` | the flow's synthesis of the 256 KiB build (`syn/config_256k.mk`), the harness built on that netlist with the ASAP7 cell models and the macro models of `dv/gls`, then `rw_one_line_1` of `dv/tests/list.txt` on it (outside CI) |
+| `make xreset` | the same netlist in Icarus with the ASAP7 cell models, every flop and macro starting at X and `rst_n` low for one edge; fails on a watched output that is not 0 at the end of reset or not known in the 1,200 cycles after it, or on H2D credits other than 64, 8 and 8 (outside CI) |
 
 `.ci/run` checks the tools, runs the test command, then `make coverage`, `make formal` and `make mutants`, and prints
 the time of each step. Builds, test runs and mutant rows run as many at a time as the cores and free memory allow
@@ -204,6 +206,22 @@ No unit has been routed yet. The runs so far, on the stated RTL:
 | `iny_d2h_arb` | with the margin | hold repair after clock tree synthesis stopped at its buffer limit (1,292 buffers, -105 ps left), because a 20 ps minimum input delay left every port-to-register path a whole clock tree short. The minimum input delay is now 10% of the period |
 | `iny_d2h_arb` | with both fixes | after clock tree synthesis 6,448 cells, setup slack +294 ps and hold slack +2 ps at WC. Detailed routing was still running when this release was cut (246 violations after its first repair pass), so the unit has no row in the `make pnr` table yet |
 
+`make gls` and `make xreset` share one netlist, made by `scripts/gls_netlist.sh` with the flow's synthesis of the 256
+KiB build and full-size trackers. Verilator reads the ASAP7 cell models as they are, primitives included (tried on one
+unit netlist), and ignores their timing. The bound checkers name RTL modules, so the gate-level harness is built
+without them and only the scoreboard and the scenario check the run. `rw_one_line_1` was picked because it moves data
+both ways on every AXI port and on the link (fills on H2D Data, write and snoop data on D2H Data), with every burst
+type and write class, in 40,000 cycles. `make xreset` holds every input other than `clk`, `rst_n` and `link_up` at an
+idle value, raises `link_up` 16 cycles after reset and watches these outputs: `awready`, `wready`, `bvalid`, `arready`
+and `rvalid` of each AXI port, `d2h_req0_valid`, `d2h_req1_valid`, `d2h_rsp_valid`, `d2h_data_valid`, `h2d_req_ready`,
+`h2d_req_credit_return`, `h2d_rsp_ready`, both bits of `h2d_rsp_credit_return`, `h2d_data_ready`,
+`h2d_data_credit_return`, `apb_pready`, `apb_pslverr` and `irq`.
+
+Neither target has completed on this release. Its synthesis was stopped after 51 minutes, before cell mapping, because
+the free memory of the shared machine fell under 4 GB. The `make xreset` testbench was compiled only against a stub of
+the top with undriven outputs, where it reported all 34 watched outputs and failed, and the gate-level harness was not
+built on any netlist.
+
 `make test` also runs the scoreboard self-test (97 cases) and the tag pipeline unit testbench (15 tests). With the
 96 top-level tests that pass it counts 208, and a 97th top-level test, `illegal_drop_1`, is a listed known failure.
 `make rumur` (outside CI) runs the protocol model (1,302,399 states, 186 s on a loaded machine) and the pipeline model (1,115,305
@@ -327,7 +345,7 @@ the tests first drawn cannot reach the faults.
 | `iny_wb` size | About 53,900 cells by a Yosys and ABC estimate, over the 50,000 a unit layout is meant to hold. The line CAM would move into a module of its own. |
 | Timing | `make synth` has not completed on this release (see above), so the setup and hold slack of the full build are not measured. |
 | `make pnr` | The flow and report are built, but no unit has finished routing yet (see above), so the per-unit table has no passing row. |
-| Netlist checks | The synthesized 256 KiB netlist has not been run in the harness, and no gate-level simulation from X in Icarus has been built. |
+| Netlist checks | `make gls` and `make xreset` are built but have not run on a netlist (see above). The gate-level harness runs without the bound checkers. |
 | CI run length | 53 minutes on 8 cores, against the half hour aimed at, and at least 95 minutes on 2 cores by its CPU time, close to the 120-minute limit; no 2-core run was made. The mutant rows (20 minutes, each a full Verilator build) and the two coverage builds are most of it, and the instrumented tag unit testbench build alone holds `make coverage` for about 8 minutes. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
 | Formal proofs | Four of the six proofs are bounded (12 to 24 cycles). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
