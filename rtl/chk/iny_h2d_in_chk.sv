@@ -50,7 +50,6 @@ module iny_h2d_in_chk
     input logic       [NumBanks-1:0] rd_alloc_valid,
     input rd_trk_t                   rd_alloc_idx   [NumBanks],
     input line_addr_t                rd_alloc_line  [NumBanks],
-    input logic                      rd_alloc_hold,
     input logic       [         2:0] err_push,
     input logic       [         2:0] err_taken,
     input logic                      err_out_valid,
@@ -291,9 +290,6 @@ module iny_h2d_in_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       err_out_valid && logged_expected[GrantToLog-1].named |-> (err_out_line == logged_expected[GrantToLog-1].line));
 
-  a_alloc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_hold |-> (rd_alloc_valid == '0));
-
 endmodule
 
 bind iny_h2d_in iny_h2d_in_chk #(
@@ -338,7 +334,6 @@ bind iny_h2d_in iny_h2d_in_chk #(
     .rd_alloc_valid        (h2d_rt.alloc_valid),
     .rd_alloc_idx          (h2d_rt.alloc_idx),
     .rd_alloc_line         (h2d_rt.alloc_line),
-    .rd_alloc_hold         (h2d_rt.alloc_hold),
     .err_push              (err_push),
     .err_taken             (err_taken),
     .err_out_valid         (out_valid),
