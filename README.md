@@ -172,22 +172,30 @@ of three macros. `make synth` has not completed on this release: one run was sto
 next stopped in the flow's memory check on the 80-entry write-tracker line array, which synthesis took for a RAM
 (now a packed array). Its slack is therefore not measured.
 
-Cells per unit from `scripts/unit_cells.sh` (Yosys generic `synth -flatten` of each unit alone, generic gates rather
-than ASAP7 cells, the same recipe before and after), on the previous release and on the RTL of the timing and gate
-count changes alone. The `iny_axi_in` figures come from the same recipe on the AXI port change alone.
+ASAP7 cells per layout unit from `scripts/unit_cells.sh --mapped` (Yosys `synth -flatten`, `dfflibmap` and `abc`
+against the slow-corner RVT libraries, with the layout build's defines; an estimate, not the flow's own synthesis, and
+about 1% apart between runs). RAM macros are not counted as cells. The script fails a unit past 50,000 cells.
 
-| unit | before | after |
-| --- | --- | --- |
-| `iny_axi_in` (one port) | 36,136 | 23,425 (register files for the beat walk, no per-slot reads in the ID selects) |
-| `iny_mshr_bank` | 30,682 | 24,578 |
-| `iny_snp` | 53,801 | 20,808 |
-| `iny_ord` | 23,079 | 18,518 |
-| `iny_data_bank` | 32,039 | 32,285 |
-| top-level sum | 734,602 | 675,117 (without the `iny_axi_in` and write-tracker changes) |
+| unit | cells | flops | macros |
+| --- | --- | --- | --- |
+| `iny_d2h_arb` | 3,407 | 772 | 0 |
+| `iny_wb_retire` | 9,880 | 1,061 | 8 |
+| `iny_maint` | 10,276 | 1,247 | 0 |
+| `iny_h2d_in` | 16,602 | 2,833 | 5 |
+| `iny_ord` | 17,644 | 2,306 | 0 |
+| `iny_wb_issue` | 18,128 | 2,704 | 22 |
+| `iny_wb_entry` | 22,768 | 4,213 | 0 |
+| `iny_mshr_bank` | 27,965 | 5,525 | 7 |
+| `iny_snp` | 28,692 | 5,734 | 7 |
+| `iny_tag_bank` | 30,887 | 4,542 | 7 |
+| `iny_data_bank` | 30,853 | 4,455 | 12 |
+| `iny_wb_cam` | 33,413 | 3,712 | 0 |
+| `iny_axi_in` (one port) | 39,192 | 8,185 | 27 |
 
-The write trackers were split into `iny_wb`, `iny_wb_issue` and `iny_wb_retire`. With Yosys and ABC mapped to the
-ASAP7 slow-corner libraries (not the flow), `iny_wb_issue` is 18,548 cells, `iny_wb_retire` 9,387 and `iny_wb` alone
-about 53,900, over the 50,000 that one unit layout is meant to hold.
+The write trackers are laid out as four units (`iny_wb_entry`, `iny_wb_cam`, `iny_wb_issue`, `iny_wb_retire`), and
+`iny_wb` only wires them together, because the whole was 81,002 cells by the same recipe. The `iny_snp` figure is
+from before the oldest-first response pick, which added about 11,000 generic cells (`scripts/unit_cells.sh`, 20,808
+to 32,125).
 
 `make pnr` lays out one unit at a time on the 256 KiB build with full-size trackers, because the whole block is far
 past what one machine routes (about 60,000 ASAP7 cells take 18 GB). Every unit uses `syn/unit.mk` and
@@ -322,28 +330,27 @@ the tests first drawn cannot reach the faults.
 
 | item | reason |
 | --- | --- |
-| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 21.6% against a bound of 26.9% in `mixed_bw`, and 31.0% against 65.7% in `mixed_wr_200`, where D2H runs at the rate of the weak-write cap (32 trackers over a 103-cycle answer) rather than at the CQID bound. |
-| Mixed load, H2D half (target 80%) | Measured 40.7% and 41.3% against bounds above 100%. Traced in `mixed_wr_200`: weak writes over WEAK_WRITE_CAP park until any write tracker retires, and most retires free no weak slot, so each such write replays about 12 times. Replays take 0.57 of each bank's S0 slots per cycle, port operations back up and AR is held back. Read trackers are not the limit (105 of 256 busy). Waking weak-write waiters only when a weak slot frees was not built. |
-| Snoop latency in `go_snoop_r3_2`: 38 cycles with no fill pending, 99.9th percentile 66 | Two attempts: snoop priority (51 / 63), then same-set forwarding (38 / 66); the best figures are 38 with no fill pending (this release) and 58 at the 99.9th percentile (the previous release). Traced: over the 180 snoops with no fill pending above 16 cycles, 14.5 cycles on average (29 at worst) are spent waiting for the single D2H Rsp output, which four banks share and which picks trackers round robin by index, so younger snoops pass older ones. 146 of the 147 snoops over the specified bound would meet it without that wait, and the bound does not count responses of other banks. An oldest-first response pick and a bound over all banks were not built. |
+| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 26.1% against a bound of 28.0% in `mixed_bw`, and 46.7% against 67.9% in `mixed_wr_200`, where D2H is held by the weak-write cap rather than by the CQID bound. |
+| Mixed load, H2D half (target 80%) | Two attempts. Weak writes over WEAK_WRITE_CAP used to wake on every write-tracker retire and replay about 12 times each, taking 0.57 of each bank's S0 slots. They now wake only when a weak slot is free, which alone gave 40.2% in `mixed_wr_200` (every parked weak write still woke at once), and then leave one at a time per bank in round robin: 72.7% in `mixed_wr_200` and 60.7% in `mixed_bw`, against bounds above 100%. In the best run S0 still spent about a fifth of its slots on replays, mostly weak writes, and on about a fifth of the cycles ports with work waiting also held uncached writes at the limit of 8 replay entries that wait for a write tracker. Not traced further. |
+| Snoop latency in `go_snoop_r3_2`: 36 cycles with no fill pending (target 16) | Two attempts after same-set forwarding: snoop priority and forwarding (38), then the oldest-first D2H Rsp pick (36). The 99.9th percentile of all snoops now passes (59 against 64, was 66). Over the 401 snoops with no fill pending above 16 cycles, 2.9 cycles go from accept to the bank, 3.7 to the bank, 12.2 to the wait for D2H Rsp and 2 to the output stage, and D2H Rsp sent a response in every one of those waiting cycles. The host keeps far more than five snoops outstanding, so all 440 lie outside the arrival condition of the specification's bound, and one is over the bound itself (it waited 32 cycles for the install of a fill whose GO came 19 cycles before, which the harness counts as no fill pending after 16). The oldest-first pick also raised the mean of these snoops from 17.1 to 20.2 cycles, because older snoops that waited for installs now go first. |
 | Same-set forwarding timing | The operation in S2 takes this cycle's S3 write, so the S3 decision feeds the S2 tag compare, victim choice and write-tracker request, and S2 compares the line of every tracker allocated in S3 against its own. `make synth` has not measured it. |
-| Tag pipeline tests not written | A read one cycle behind the replay of its line (review row R14), and a same-set snoop around an ownership-write hit and around a snoop state change (R15), have no directed test. The model covers both. |
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
-| Snoop bound check of the harness | The harness counts as ahead of a snoop every snoop of its bank accepted and not answered, parked ones included, so its arrival condition is conservative. It cannot see the data-queue credits the bound assumes, and it reports the snoops over the bound without failing the test. |
+| Snoop bound check of the harness | The harness counts as ahead of a snoop every snoop accepted before it and not answered, parked ones included, in its bank and in all banks, so its arrival condition is conservative. It cannot see the data-queue credits or the extra lookup after a write-tracker retire that the bound allows for, and it reports the snoops over the bound without failing the test. The bank term of the bound may not count the install of each snoop ahead's own line (noticed, not analysed). |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
 | Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The read-tracker case (256 on one tick) was not analysed. |
-| Possible hang after an illegal H2D message to a busy read tracker | Found by reading the merged RTL, not by a test. While the H2D demultiplexer looks up the line of such a tracker it holds read-tracker allocation in every bank for a few cycles. A miss that reaches S3 in that window parks until a read tracker of its bank retires, so in a bank with no busy read tracker it waits forever. It needs a host that breaks the protocol. Waking those waits when allocation reopens, or reading the line copy at the check instead of holding allocation, was not built. |
-| Illegal H2D messages to busy read trackers | To log the tracker's line, the H2D demultiplexer reads a copy of the read-tracker lines after the drop and holds read-tracker allocation in every bank until the read. A host that keeps sending illegal messages to busy read trackers therefore holds allocation back for as long as it does so. No test reaches the retire-and-reuse race that the hold prevents, and no test sends an illegal message to a busy CLFlush tracker. `iny_h2d_in.sv` is 609 lines, near the split guideline. |
+| Illegal H2D messages to busy read trackers | To log the tracker's line, the H2D demultiplexer reads a copy of the read-tracker lines after the drop, and until the read a bank allocates only while it has more than 16 free trackers. A host that keeps sending illegal messages to busy read trackers therefore slows allocation in nearly full banks (`illegal_storm_1`). The 15-cycle bound from check to read is argued in the RTL, not asserted, and no test reaches the retire-and-reuse race that the hold prevents. `iny_h2d_in.sv` is 616 lines, past the split guideline. |
 | First-error record for ties of one class | The specification says that the lower class wins when two errors meet in one cycle, but not which of several errors of one class (TIMEOUT on one tick, DIRTY_LOST at recovery) is recorded. The tests accept any of them. |
 | GO_WritePull_Drop for a free CQID | It could be read as ILLEGAL_DROP or as ILLEGAL_MESSAGE, and no test sends it. |
-| `illegal_drop_1` (listed known failure) | The host model keeps the line of a request whose answer it stopped sending open until link recovery, so the read of the line after the illegal drop is reported as a second request on an open line. The drop itself is checked: SLVERR and one ILLEGAL_DROP. |
+| `illegal_drop_kinds_1` and `_3` (listed known failures) | The specification contradicts itself on GO_WritePull_Drop for a read or CLFlush tracker: its class table and the paragraph on illegal drops say ILLEGAL_DROP with the tracker retired at once, while the list of illegal messages drops an opcode the request does not allow and leaves the tracker as it was. The block does the second and the reference model the first, so a host that then sends nothing more leaves the operation waiting. What "a partial write is never dropped" means for the block is not stated either, and no test sends a Drop for a WrInv or RdOwn. |
+| Weak writes behind orphaned weak-write trackers | When every weak slot is held by an orphaned tracker whose host never answers, a weak write waits until a link-down or a raise of WEAK_WRITE_CAP (design review R26). The specification promises no timeout for an operation that holds no tracker. |
+| Weak-write count in the tag banks | Each tag bank keeps its own copy of which write trackers hold weak writes, beside the count of the write-tracker unit, and no assertion ties the two together. The tag unit testbench does not model WEAK_WRITE_CAP. |
 | Scoreboard and link-downs | The scoreboard does not flag OKAY for an operation accepted before a link-down. Only `link_down_twice_1` checks it. |
 | Fill reuse | A reused read tracker's request waits until the data bank has read the old fill entry. This relies on every normal install with data reading its fill entry, which an assertion checks. |
 | Data-array reads | The head of a data bank's queue is read from the array a cycle ahead, and read again every cycle it waits, which costs read power that has not been measured. |
 | `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb` reads UQIDs and tracker fields 80-to-1 per retire lane, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. |
-| `iny_wb` size | About 53,900 cells by a Yosys and ABC estimate, over the 50,000 a unit layout is meant to hold. The line CAM would move into a module of its own. |
-| Timing | `make synth` has not completed on this release (see above), so the setup and hold slack of the full build are not measured. |
+| Timing | `make synth` has not completed on this release (see above), so the setup and hold slack of the full build are not measured. Unmeasured paths include the oldest-first pick over 64 snoop trackers (seven gate levels for the matrix by a generic Yosys count, plus the select) and the unregistered paths between the four write-tracker units (issue and retire ready to the arbiter, take and tracker state), which each unit layout gives only 40% or 70% of the cycle. |
 | `make pnr` | The flow and report are built, but no unit has finished routing yet (see above), so the per-unit table has no passing row. |
 | Netlist checks | `make gls` and `make xreset` are built but have not run on a netlist (see above). The gate-level harness runs without the bound checkers. |
 | CI run length | 53 minutes on 8 cores, against the half hour aimed at, and at least 95 minutes on 2 cores by its CPU time, close to the 120-minute limit; no 2-core run was made. The mutant rows (20 minutes, each a full Verilator build) and the two coverage builds are most of it, and the instrumented tag unit testbench build alone holds `make coverage` for about 8 minutes. |
