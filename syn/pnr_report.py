@@ -21,18 +21,24 @@ def need(table, key, source):
     return table[key]
 
 
-def slacks(sta_log):
+def sta_results(sta_log):
     if not sta_log.is_file():
         raise ValueError(f"missing {sta_log}")
     found = {}
+    unrouted = None
     for line in sta_log.read_text().splitlines():
         match = re.match(r"iny slack (\w+) setup (\S+) hold (\S+)$", line)
         if match:
             found[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+        match = re.match(r"iny unrouted (\d+)$", line)
+        if match:
+            unrouted = int(match.group(1))
     for corner in CORNERS:
         if corner not in found:
             raise ValueError(f"no {corner} slack in {sta_log}")
-    return found
+    if unrouted is None:
+        raise ValueError(f"no unrouted-net count in {sta_log}")
+    return found, unrouted
 
 
 def unit_row(work, unit):
@@ -43,11 +49,7 @@ def unit_row(work, unit):
     area = need(final, "finish__design__instance__area", "6_report.json")
     macros = need(final, "finish__design__instance__count__macros", "6_report.json")
     drc = need(route, "detailedroute__route__drc_errors", "5_2_route.json")
-    unrouted = need(route, "detailedroute__route__net__unrouted", "5_2_route.json") \
-        if "detailedroute__route__net__unrouted" in route else None
-    if unrouted is None:
-        raise ValueError("no unrouted-net count in 5_2_route.json")
-    corner = slacks(work / "logs" / "asap7" / unit / "base" / "unit_sta.log")
+    corner, unrouted = sta_results(log_dir / "unit_sta.log")
     seconds = int((work / f"{unit}.seconds").read_text().split()[0])
     ok = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in corner.values())
     return [unit, str(cells), f"{area:.0f}", str(macros),

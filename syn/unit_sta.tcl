@@ -1,4 +1,4 @@
-# Worst setup and hold slack per corner of a routed unit, with the flow's parasitics.
+# Worst setup and hold slack per corner of a routed unit, with the flow's parasitics, and its unrouted nets.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -17,3 +17,14 @@ foreach corner $::env(CORNERS) {
   set hold [sta::worst_slack -min -scene $corner]
   puts [format "iny slack %s setup %.1f hold %.1f" $corner $setup $hold]
 }
+
+# Signal and clock nets with two or more pins and no routed wire. This flow's route metrics carry no such count.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial]} continue
+  set type [$net getSigType]
+  if {$type ne "SIGNAL" && $type ne "CLOCK"} continue
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} continue
+  if {[$net getWire] eq "NULL"} { incr unrouted }
+}
+puts "iny unrouted $unrouted"
