@@ -22,7 +22,7 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 shopt -s nullglob
 cell_models=("$cells"/*RVT*.v)
 [ "${#cell_models[@]}" -gt 0 ] || { echo "gls: no RVT cell models in $cells"; exit 1; }
-macro_models=()
+macro_models=("$repo/dv/gls/iny_gls_sram.sv")
 for macro in fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeram_256x128 fakeregfile_64x64; do
   [ -f "dv/gls/$macro.sv" ] || { echo "gls: missing model dv/gls/$macro.sv"; exit 1; }
   macro_models+=("$repo/dv/gls/$macro.sv")

@@ -18,7 +18,7 @@ shopt -s nullglob
 cell_models=("$cells"/*RVT*.v)
 [ "${#cell_models[@]}" -gt 0 ] || { echo "xreset: no RVT cell models in $cells"; exit 1; }
 [ -f "$cells/empty.v" ] || { echo "xreset: missing $cells/empty.v"; exit 1; }
-macro_models=()
+macro_models=("$repo/dv/gls/iny_gls_sram.sv")
 for macro in fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeram_256x128 fakeregfile_64x64; do
   [ -f "dv/gls/$macro.sv" ] || { echo "xreset: missing model dv/gls/$macro.sv"; exit 1; }
   macro_models+=("$repo/dv/gls/$macro.sv")

@@ -1,4 +1,4 @@
-// Simulation model of the fakeram_256x64 macro for the netlist checks, timed as iny_sram_1p.
+// Simulation model of the fakeram_256x64 macro for the netlist checks.
 module fakeram_256x64 #(
     localparam int unsigned Depth = 256,
     localparam int unsigned Width = 64,
@@ -12,24 +12,16 @@ module fakeram_256x64 #(
     output logic [Width-1:0] rd_out
 );
 
-  logic [Width-1:0] mem[Depth];
-
-  // An unknown enable, write enable or address may have written any word, so the whole array and the
-  // read data go to X. The read data of a write cycle is undefined in the macro.
-  always_ff @(posedge clk) begin
-    if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
-      for (int word = 0; word < Depth; word++) begin
-        mem[word] <= 'x;
-      end
-      rd_out <= 'x;
-    end else if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-        rd_out <= 'x;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  iny_gls_sram #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_sram (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
