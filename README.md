@@ -45,7 +45,7 @@ Python 3. `make formal` also needs SymbiYosys with yices and bitwuzla.
 | `make lint` | Verilator `-Wall` and slang on the full and the 256 KiB builds, design and checkers |
 | `make test` | the scoreboard self-test, the tag pipeline unit testbench and the harness scenarios in `dv/tests/list.txt`; prints `N passed, N failed` |
 | `make elab` | Yosys reads both builds with the ASAP7 macro views and fails on any latch, loop, undriven or multiply driven net |
-| `make coverage` | a coverage-instrumented build of the harness and the tag unit testbench, the same tests again, then line, branch and cover-point figures; fails below 90% of lines or branches or on a cover point not hit |
+| `make coverage` | a coverage-instrumented build of the harness and the tag unit testbench, the same tests again, then line, branch and cover-point figures; fails below 90% of lines or branches or on a cover point not hit. After `make test TEST_COVERAGE=1`, which runs the tests on the instrumented builds, it only merges and reports their counts |
 | `make formal` | the SymbiYosys proofs of `formal/` on the `INY_FORMAL` build (sby with yices, bitwuzla and abc); an undecided or failed proof fails |
 | `make mutants` | each row of `dv/mutants/table.tsv` on its own copy of `rtl/`, against the row's test |
 | `make rumur` | the two Murphi models (installs the Debian package `rumur` if missing; outside CI) |
@@ -54,11 +54,21 @@ Python 3. `make formal` also needs SymbiYosys with yices and bitwuzla.
 | `make gls` | the flow's synthesis of the 256 KiB build (`syn/config_256k.mk`), the harness built on that netlist with the ASAP7 cell models and the macro models of `dv/gls`, then `rw_one_line_1` of `dv/tests/list.txt` on it (outside CI) |
 | `make xreset` | the same netlist in Icarus with the ASAP7 cell models, every flop and macro starting at X and `rst_n` low for one edge; fails on a watched output that is not 0 at the end of reset or not known in the 1,200 cycles after it, or on H2D credits other than 64, 8 and 8 (outside CI) |
 
-`.ci/run` checks the tools, runs the test command, then `make coverage`, `make formal` and `make mutants`, and prints
-the time of each step. Builds, test runs and mutant rows run as many at a time as the cores and free memory allow
-(`scripts/jobs.sh`). The last run on a clean clone of this release, on the 8-core machine with one layout job
-beside it, took 53 minutes: 18 for lint, test and elab, 14 for coverage, under one for formal and 20 for the 33
-mutant rows, 8 at a time. It used 11,450 CPU-seconds, so a 2-core machine needs at least 95 minutes.
+`.ci/run` installs the Debian build basics if a machine lacks them, checks the tools and runs the test command with
+`TEST_COVERAGE=1`, so that `make test` runs the tag unit testbench and the harness scenarios on the
+coverage-instrumented builds (assertions on), and `make coverage` then only merges and reports the counts of those
+runs. The mutant rows are built beside the test command from the start, each side with half the cores and half the
+free memory until the test command ends, and the rows then take the rest. Mutant kills count only if every earlier
+target passed. Each step prints its wall time and CPU-seconds. A mutant row compiles the design at `-O0` and links
+harness objects compiled once, and the tag testbench compiles its coroutine file at `-O0`.
+
+The last run on a clean clone of this release, with an empty HOME, on the 8-core machine with one layout job
+beside it, passed 285 checks (lint 4, test 232, elab 2, coverage 3, formal 11, mutants 33) in 46 minutes: 35 for
+lint, test and elab (3,516 CPU-seconds, with four mutant builds beside it), 6 seconds for coverage, 42 seconds for
+formal (133 CPU-seconds), and the mutant rows ended 11 minutes after formal (9,548 CPU-seconds, about 290 a row).
+The whole run used 13,202 CPU-seconds by `/usr/bin/time`, against 11,450 on the previous release, whose test list
+was 18 tests shorter. The run is CPU-bound, so it scales with cores: a 2-core machine needs at least 110 minutes,
+close to the 120-minute limit. No 2-core run was made.
 
 A single scenario runs as `obj/iny_sim --scenario evict_snoop_race --seed 11 --host-lat-ns 600 --snoop-rate 0.1
 --cycles 200000`, after `make obj/iny_sim`. A test that fails on a known issue is listed with its reason in
@@ -107,13 +117,13 @@ build with random initial state. A MISS is a measured figure and does not fail t
 | measure | test | result | target |
 | --- | --- | --- | --- |
 | Streaming reads, four ports, 600 ns, no snoops, H2D data | `stream_rd_bw` | 25.39 GB/s, 93.4% | 92%, PASS |
-| Mixed load, H2D / D2H data | `mixed_bw` | 40.7% / 21.6% | 80%, MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 41.3% / 31.0% | 80%, MISS |
+| Mixed load, H2D / D2H data | `mixed_bw` | 60.7% / 26.1% | 80%, MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `mixed_wr_200` | 72.7% / 46.7% | 80%, MISS |
 | Snoop latency, no fill pending, maximum / 99.9th percentile of all snoops | `mixed_bw` | 10 / 10 cycles | 16 / 64, PASS |
 | Same, mixed load with 200 ns write answers | `mixed_wr_200` | 10 / 10 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
 | Same, snoops aimed at pending fills | `snoop_fill_1` | 10 / 57 cycles | 16 / 64, PASS |
-| Same, a GO and then a snoop of its line with H2D Rsp stalled | `go_snoop_r3_2` | 38 / 66 cycles | 16 / 64, MISS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `go_snoop_r3_2` | 36 / 59 cycles | 16 / 64, MISS (16) |
 | Same, fills of one set snooped at their GO beside snoops of cached lines of the set | `snoop_burst_set_1` | 13 / 42 cycles | 16 / 64, PASS |
 | Same, four ports at full rate on the lines of one set, with snoops | `set_stream_1` | 10 / 11 cycles | 16 / 64, PASS |
 | Hit burst into one port | `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
@@ -122,13 +132,16 @@ build with random initial state. A MISS is a measured figure and does not fail t
 
 The mixed scenario prints each data direction beside its Little's-law bound, computed from the run: 256 read
 trackers over the measured read round trip for H2D, and 64 write CQIDs over the measured write answer time plus the
-snoop data for D2H. The bounds are 106.8% / 26.9% in `mixed_bw` and 107.5% / 65.7% in `mixed_wr_200`.
+snoop data for D2H. The bounds are 106.5% / 28.0% in `mixed_bw` and 106.3% / 67.9% in `mixed_wr_200`.
 
 `stream_rd_bw` with seeds 2 and 3 (`obj/iny_sim --scenario stream_rd --seed N --ports 4 --measure bw`, not in the
 list) gave 92.7% and 93.3% on the write-tracker change alone, before the tag pipeline change was merged.
 
 Every scenario with snoops also reports the minimum latency (7 cycles, the pipeline figure of the specification),
-the snoops over the specified bound and those outside its arrival condition. The snoop figures count a line as
+the snoops over the specified bound and those outside its arrival condition, and `iny_snp_perf` prints where the time
+of snoops over 16 cycles goes (bank queue, bank, wait for D2H Rsp). The bound counts every older snoop still
+unanswered, in any bank, because all banks share the one D2H Rsp output and it sends the oldest ready response
+first. The snoop figures count a line as
 having a fill pending from its read request until 16 cycles after the last of its GO and data, the bound within
 which the block applies an H2D message. Figures printed with "D2H credits throttled" come from runs in which the
 host held D2H Rsp credits back, and the 16-cycle limit does not apply to them (`rw_one_line_1` reaches 29 cycles
@@ -136,16 +149,16 @@ that way).
 
 Earlier figures of the same tests:
 
-| test | before the write-tracker and tag pipeline changes | snoop priority only, set stall kept |
-| --- | --- | --- |
-| `stream_rd_bw` | 91.1% | 91.1% |
-| `mixed_bw` | 39.9% / 21.5%, snoops 11 / 15 | 40.1% / 21.5%, snoops 12 / 15 |
-| `mixed_wr_200` | 40.0% / 30.9%, snoops 12 / 12 | 39.8% / 31.0%, snoops 12 / 11 |
-| `snoop_fill_1` | 15 / 52 | 9 / 58 |
-| `rmw_snoop_lat_1` | 10 / 10 | 10 / 10 |
-| `go_snoop_r3_2` | 42 / 58 | 51 / 63 |
-| `snoop_burst_set_1` | not in the list | 47 / 113 |
-| `set_hit_stream_1` | not in the list | 0.25 lines per cycle |
+| test | two releases ago | snoop priority only, set stall kept | previous release | weak writes wake on a free slot only |
+| --- | --- | --- | --- | --- |
+| `stream_rd_bw` | 91.1% | 91.1% | 93.4% | 93.4% |
+| `mixed_bw` | 39.9% / 21.5%, snoops 11 / 15 | 40.1% / 21.5%, snoops 12 / 15 | 40.7% / 21.6%, snoops 10 / 10 | 50.0% / 23.8% |
+| `mixed_wr_200` | 40.0% / 30.9%, snoops 12 / 12 | 39.8% / 31.0%, snoops 12 / 11 | 41.3% / 31.0%, snoops 10 / 10 | 40.2% / 30.6% |
+| `snoop_fill_1` | 15 / 52 | 9 / 58 | 10 / 57 | |
+| `rmw_snoop_lat_1` | 10 / 10 | 10 / 10 | 7 / 7 | |
+| `go_snoop_r3_2` | 42 / 58 | 51 / 63 | 38 / 66 | |
+| `snoop_burst_set_1` | not in the list | 47 / 113 | 13 / 42 | |
+| `set_hit_stream_1` | not in the list | 0.25 lines per cycle | 1.0 lines per cycle | |
 
 `stream_rd` prints where a read tracker's time goes (`perf read-tracker lifetime`, from the bound monitor
 `iny_perf_mon`) and the write-tracker and CQID occupancy. In `stream_rd_bw` the mean lifetime is 317 cycles: 14
@@ -168,9 +181,11 @@ of the previous release, before the changes below:
 Its 20 worst paths ran from the data-array write-enable register of a data bank, through the address select, to the
 address pins of the bank's 48 data-array macros. The data array now sits behind `iny_sram_1p_reg`, which takes the
 request a cycle ahead and registers enable, write and address once per macro row, so each register drives one row
-of three macros. `make synth` has not completed on this release: one run was stopped before it finished, and the
-next stopped in the flow's memory check on the 80-entry write-tracker line array, which synthesis took for a RAM
-(now a packed array). Its slack is therefore not measured.
+of three macros. `make synth` has not completed on this release or the one before. Earlier runs were stopped once by
+hand and once in the flow's memory check on the write-tracker line array (now a packed array). The run on this
+release, with three cores beside other builds, reached the flow's ABC mapping after about 20 minutes and was ended
+by the kernel's out-of-memory killer about 45 minutes later, with ABC at 9.9 GB. ABC maps the flat design in one piece, so
+`make synth` needs a 24 GB machine with no other large job. The slack is therefore not measured.
 
 ASAP7 cells per layout unit from `scripts/unit_cells.sh --mapped` (Yosys `synth -flatten`, `dfflibmap` and `abc`
 against the slow-corner RVT libraries, with the layout build's defines; an estimate, not the flow's own synthesis, and
@@ -204,7 +219,15 @@ or port-to-register path has 70% of the cycle and a path straight through a unit
 timed whole by `make synth`. The report prints cells, area, macros, setup and hold slack at WC and BC, DRC count,
 unrouted nets and run time per unit, and fails a unit whose report is missing or unparsed.
 
-No unit has been routed yet. The runs so far, on the stated RTL:
+One unit has been routed, by `scripts/pnr.sh` with `INY_PNR_UNITS` naming it (the `iny_ord` RTL is the same in this
+release), on the 8-core machine with two cores and other builds beside it. Its timing and unrouted-net step was run
+again with this release's `syn/unit_sta.tcl`, and `syn/pnr_report.py` printed the row:
+
+| unit | cells | area um2 | macros | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | minutes | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `iny_ord` | 19,184 | 2,583 | 0 | 764 | 47 | 835 | 1 | 0 | 0 | 123 | PASS |
+
+The other units have no row yet. The runs so far, on the stated RTL:
 
 | unit | run | result |
 | --- | --- | --- |
@@ -212,7 +235,10 @@ No unit has been routed yet. The runs so far, on the stated RTL:
 | `iny_ord` (previous release) | 30% port budgets | reached global routing, then stopped after 45 minutes of repair at -46 ps (total -104 ns) on the old hit-count registers, which this release rewrote |
 | `iny_d2h_arb` | 30% budgets | pin placement failed: 2,473 pins need a die perimeter of 237 um, and 30% utilization gives 186 um. The core margin is now sized from the pin count (`syn/unit_margin.py`) |
 | `iny_d2h_arb` | with the margin | hold repair after clock tree synthesis stopped at its buffer limit (1,292 buffers, -105 ps left), because a 20 ps minimum input delay left every port-to-register path a whole clock tree short. The minimum input delay is now 10% of the period |
-| `iny_d2h_arb` | with both fixes | after clock tree synthesis 6,448 cells, setup slack +294 ps and hold slack +2 ps at WC. Detailed routing was still running when this release was cut (246 violations after its first repair pass), so the unit has no row in the `make pnr` table yet |
+| `iny_d2h_arb` | with both fixes | after clock tree synthesis 6,448 cells, setup slack +294 ps and hold slack +2 ps at WC. Detailed routing was stopped when the previous release was cut (246 violations after its first repair pass) |
+| `iny_d2h_arb` | the same, this release | detailed routing was ended by the kernel's out-of-memory killer after 26 minutes, at 90% of its first pass with 776 violations, while other builds held most of the memory |
+| `iny_ord` | this release's RTL | PASS, the row above |
+| `iny_mshr_bank` | this release's RTL | stopped by hand in floorplanning, to leave memory for the test builds |
 
 `make gls` and `make xreset` share one netlist, made by `scripts/gls_netlist.sh` with the flow's synthesis of the 256
 KiB build and full-size trackers. Verilator reads the ASAP7 cell models as they are, primitives included (tried on one
@@ -225,25 +251,30 @@ and `rvalid` of each AXI port, `d2h_req0_valid`, `d2h_req1_valid`, `d2h_rsp_vali
 `h2d_req_credit_return`, `h2d_rsp_ready`, both bits of `h2d_rsp_credit_return`, `h2d_data_ready`,
 `h2d_data_credit_return`, `apb_pready`, `apb_pslverr` and `irq`.
 
-Neither target has completed on this release. Its synthesis was stopped after 51 minutes, before cell mapping, because
-the free memory of the shared machine fell under 4 GB. The `make xreset` testbench was compiled only against a stub of
-the top with undriven outputs, where it reported all 34 watched outputs and failed, and the gate-level harness was not
-built on any netlist.
+Neither target has completed on this release. A first synthesis was stopped after 51 minutes, before cell mapping,
+because the free memory of the shared machine fell under 4 GB. A second reached the flow's ABC mapping after about
+30 minutes and was ended by the kernel's out-of-memory killer with ABC at 12.3 GB, like the run of `make synth`. The
+`make xreset` testbench was compiled only against a stub of the top with undriven outputs, where it reported all 34
+watched outputs and failed, and the gate-level harness was not built on any netlist.
 
-`make test` also runs the scoreboard self-test (97 cases) and the tag pipeline unit testbench (15 tests). With the
-96 top-level tests that pass it counts 208, and a 97th top-level test, `illegal_drop_1`, is a listed known failure.
+`make test` also runs the scoreboard self-test (97 cases) and the tag pipeline unit testbench (21 tests). With the
+114 top-level tests that pass it counts 232, and two more top-level tests, `illegal_drop_kinds_1` and `_3`, are
+listed known failures.
 `make rumur` (outside CI) runs the protocol model (1,302,399 states, 186 s on a loaded machine) and the pipeline model (1,115,305
 states, 182 s, and 53,831 states, 10 s for its liveness pass on two lines) clean.
 
 ### Coverage and proofs
 
-`make coverage` on this release: 99.4% of lines (1,535 of 1,545) and 99.0% of branches (1,167 of 1,179) of
-`rtl/core`, `rtl/lib` and `rtl/mem`, with 11 points excluded in `dv/coverage/exclusions.txt` (if arms whose body is a
-`return`, which Verilator 5.052 never counts, and default arms of cases over a full enumeration), and all 62 cover
-points of the test plan hit. Per file:
+`make coverage` on this release (in the clean-clone `.ci/run` below): 99.4% of lines (1,540 of 1,550) and 99.1% of
+branches (1,176 of 1,187) of `rtl/core`, `rtl/lib` and `rtl/mem`, with 11 points excluded in
+`dv/coverage/exclusions.txt` (if arms whose body is a `return`, which Verilator 5.052 never counts, and default arms
+of cases whose every assigned value has its own arm), and all 62 cover points of the test plan hit. `iny_wb.sv` only
+wires the write-tracker units together and has no point of its own, and `iny_sram_row.sv` is used only in the ASAP7
+build. Per file:
 
 | file | lines | branches | excluded points |
 | --- | --- | --- | --- |
+| `core/iny_age_matrix.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_axi_burst.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_axi_burst_lines.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_axi_in.sv` | 100.0% | 100.0% | 0 |
@@ -254,7 +285,7 @@ points of the test plan hit. Per file:
 | `core/iny_data.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_data_bank.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_h2d_in.sv` | 100.0% | 98.7% | 7 |
-| `core/iny_maint.sv` | 99.4% | 97.0% | 0 |
+| `core/iny_maint.sv` | 99.4% | 98.0% | 0 |
 | `core/iny_maint_flush.sv` | 83.3% | 93.8% | 0 |
 | `core/iny_mshr.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_mshr_bank.sv` | 100.0% | 100.0% | 0 |
@@ -262,6 +293,7 @@ points of the test plan hit. Per file:
 | `core/iny_secded_dec.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_secded_enc.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_snp.sv` | 97.8% | 100.0% | 0 |
+| `core/iny_tag.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_tag_arb.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_tag_bank.sv` | 100.0% | 90.0% | 0 |
 | `core/iny_tag_compare.sv` | 100.0% | 100.0% | 0 |
@@ -270,12 +302,14 @@ points of the test plan hit. Per file:
 | `core/iny_tag_plru.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_tag_replay.sv` | 100.0% | 100.0% | 2 |
 | `core/iny_tag_sweep.sv` | 100.0% | 100.0% | 0 |
-| `core/iny_wb.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_wb_cam.sv` | 100.0% | 100.0% | 0 |
+| `core/iny_wb_entry.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_wb_issue.sv` | 100.0% | 100.0% | 0 |
 | `core/iny_wb_retire.sv` | 100.0% | 100.0% | 0 |
 | `lib/iny_err_merge.sv` | 100.0% | 100.0% | 0 |
 | `lib/iny_fifo.sv` | 100.0% | 100.0% | 0 |
 | `lib/iny_rr_arb.sv` | 100.0% | 100.0% | 0 |
+| `lib/iny_stale_count.sv` | 100.0% | 100.0% | 0 |
 | `mem/iny_rf_1r1w.sv` | 100.0% | 100.0% | 0 |
 | `mem/iny_sram_1p.sv` | 100.0% | 100.0% | 0 |
 | `mem/iny_sram_1p_reg.sv` | 100.0% | 100.0% | 0 |
@@ -351,9 +385,10 @@ the tests first drawn cannot reach the faults.
 | `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb` reads UQIDs and tracker fields 80-to-1 per retire lane, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. |
 | Timing | `make synth` has not completed on this release (see above), so the setup and hold slack of the full build are not measured. Unmeasured paths include the oldest-first pick over 64 snoop trackers (seven gate levels for the matrix by a generic Yosys count, plus the select) and the unregistered paths between the four write-tracker units (issue and retire ready to the arbiter, take and tracker state), which each unit layout gives only 40% or 70% of the cycle. |
-| `make pnr` | The flow and report are built, but no unit has finished routing yet (see above), so the per-unit table has no passing row. |
+| `make pnr` | Only `iny_ord` is routed (PASS at both corners). The other 12 layout units have not finished a run: `iny_d2h_arb` had four runs (two failures fixed since, one stopped by hand, one ended by the out-of-memory killer), `iny_mshr_bank` stopped in floorplanning, and the rest not started. `make pnr` takes about two hours per unit of 20,000 cells with two cores, so the whole list needs a day on one machine. |
 | Netlist checks | `make gls` and `make xreset` are built but have not run on a netlist (see above). The gate-level harness runs without the bound checkers. |
-| CI run length | 53 minutes on 8 cores, against the half hour aimed at, and at least 95 minutes on 2 cores by its CPU time, close to the 120-minute limit; no 2-core run was made. The mutant rows (20 minutes, each a full Verilator build) and the two coverage builds are most of it, and the instrumented tag unit testbench build alone holds `make coverage` for about 8 minutes. |
+| CI run length | Two attempts. 46 minutes on 8 cores beside a layout job (53 on the previous release), against the half hour aimed at, and at least 110 minutes on 2 cores by its 13,202 CPU-seconds, close to the 120-minute limit; no 2-core run was made. The 33 mutant rows are 9,548 of those CPU-seconds (each a Verilator build of the whole design at `-O0`), and the test command runs its 114 scenarios on the instrumented build. Next cuts: smaller mutant builds (the tag unit testbench for rows in the tag pipeline), and splitting the design's generated C++ so that a one-line mutant recompiles only its module. |
+| Plain harness in CI | CI runs the top-level tests only on the coverage-instrumented harness (`TEST_COVERAGE=1`, 900-second limit per test). The plain `-Os` harness that `make test` builds alone is not run in CI. A test killed by the scoreboard runs to its end, so mutant rows killed that way take their whole run. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
 | Formal proofs | Four of the six proofs are bounded (12 to 24 cycles). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
 | `iny_perf_mon` | It reaches the tag banks' replay ports by hierarchical name and assumes four banks. Its means cover the whole run, not the bandwidth window. |
