@@ -29,11 +29,11 @@ CXL.cache D2H and H2D channels. It is built for 425 MHz on ASAP7 and is instanti
 | folder | contents |
 | --- | --- |
 | `rtl/` | package, unit interfaces (`if/`), RAM wrappers (`mem/`), shared FIFO and arbiter (`lib/`), units (`core/`), bound checkers (`chk/`), file lists (`*.f`) |
-| `dv/` | C++ Verilator harness (`sim/`), reference model and scoreboard (`model/`), test list (`tests/`), tag pipeline unit testbench (`unit/tag/`), mutant table and scripts (`mutants/`) |
+| `dv/` | C++ Verilator harness (`sim/`), reference model and scoreboard (`model/`), test list (`tests/`), tag pipeline unit testbench (`unit/tag/`), mutant table and scripts (`mutants/`), coverage report and exclusions (`coverage/`), macro models and X-start testbench of the netlist checks (`gls/`) |
 | `model/` | Murphi models of the protocol and the tag pipeline |
 | `syn/` | ASAP7 macro views, the OpenROAD flow configs and SDCs (full build and unit layout), the OpenSTA scripts and the report summaries |
 | `formal/` | SymbiYosys tasks and the unit harnesses with their assumptions |
-| `scripts/` | lint, elaboration, test, coverage, formal, mutant, synthesis and layout scripts |
+| `scripts/` | lint, elaboration, test, coverage, formal, mutant, synthesis, layout and netlist-check scripts |
 
 ## Build and test
 
@@ -94,6 +94,7 @@ tracker counts, `INY_FORMAL` for the small proof build.
   legal answer order, GO_ERR_WritePull, illegal Drop, Bogus and the cancel of an evict not yet issued. A tracker
   takes one of the 64 write CQIDs only when its request is issued, and every tracker ages from allocation.
 - 64 snoop trackers answering from the cache and tracker state, with data from the array or a write-tracker buffer.
+  D2H Rsp sends the oldest ready response first, by H2D Req order.
 - Two-lane D2H Req and H2D Rsp, per-channel credits, snoop data ahead of pull data under a starvation bound.
 - Ordered-ID fence per port, weak-write cap, CLFlush, the whole-cache flush with CacheFlushed, allocation disabled.
 - SECDED per 64 bits with a stored poison mark, poison in and out, an error log with a count per class that loses
