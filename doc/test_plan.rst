@@ -401,6 +401,24 @@ trackers around them.
    * - ``r15_own_write_victim``
      - A same-set read miss from two cycles before to three after an
        ownership-write hit on the next victim (design review R15).
+   * - ``r14_read_behind_replay``
+     - A read of a line from three cycles before to five after the replay
+       ahead of it, which frees its replay entry; the read decides after
+       the replay and the line ends in E (design review R14).
+   * - ``r15_snoop_own_write``
+     - A SnpInv from two cycles before to three after an E-to-M
+       ownership-write hit of its line, answered RspIHitSE before the write
+       and RspIFwdM after it (design review R15).
+   * - ``r15_read_around_snoop``, ``r15_snoop_around_snoop``
+     - A same-set read miss or SnpData from two cycles before to three
+       after a SnpInv that takes an E line to I; the read takes the freed
+       way and the SnpData answers as the order of the two requires
+       (design review R15).
+   * - ``alloc_hold_read``, ``alloc_hold_upgrade``
+     - A read miss or an S-to-M upgrade reaches S3 while read-tracker
+       allocation is held for one to six cycles in a bank with no busy
+       tracker; it parks and decides within ten cycles of the hold's end
+       (design review R22).
    * - ``sweep_lost_lines``
      - The recovery sweep reports every M line it clears.
 
