@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "iny_dcoh_regs.h"
+#include "iny_directed_log.h"
 #include "iny_log_model.h"
 #include "iny_traffic.h"
 
@@ -22,23 +23,6 @@ const char *g_test = "review";
 
 #define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
 
-// CSR ACCESS
-bool csr_write(Bench &b, uint32_t addr, uint32_t data) {
-  b.apb.write(addr, data, nullptr, 0xF);
-  return b.run_until([&] { return b.apb.idle(); }, 100, "an APB write");
-}
-
-uint32_t csr_read(Bench &b, uint32_t addr) {
-  bool ok = true;
-  return b.read_csr(addr, &ok);
-}
-
-void set_tick(Bench &b, uint32_t tick) {
-  b.csr.timeout_tick = tick;
-  csr_write(b, INY_REG_TIMEOUT_TICK, tick);
-  b.scoreboard.set_timeout_tick(tick, b.cycle());
-}
-
 void set_weak_cap(Bench &b, int cap) {
   b.csr.weak_write_cap = cap;
   csr_write(b, INY_REG_WEAK_WRITE_CAP, static_cast<uint32_t>(cap));
@@ -49,49 +33,6 @@ void set_ordered(Bench &b, int port, uint16_t mask) {
   b.csr.ordered_mask[port] = mask;
   csr_write(b, INY_REG_ORDERED_ID(port), mask);
   b.scoreboard.set_config(b.csr.sb(), b.cycle());
-}
-
-// ERROR LOG
-LogRegisters read_log(Bench &b) {
-  LogRegisters r{};
-  for (int n = 0; n < iny::kErrClasses; ++n) r.count[n] = csr_read(b, INY_REG_ERR_COUNT(n));
-  r.first_class = csr_read(b, INY_REG_ERR_FIRST_CLASS);
-  r.addr_lo = csr_read(b, INY_REG_ERR_FIRST_ADDR_LO);
-  r.addr_hi = csr_read(b, INY_REG_ERR_FIRST_ADDR_HI);
-  r.irq_status = csr_read(b, INY_REG_IRQ_STATUS);
-  r.orphans = csr_read(b, INY_REG_ORPHAN_COUNT);
-  return r;
-}
-
-void print_log(const char *name, const LogRegisters &r) {
-  printf("%s: %s counts", g_test, name);
-  for (int n = 0; n < iny::kErrClasses; ++n) printf(" %u", r.count[n]);
-  printf(", first 0x%08x address 0x%05x_%08x, IRQ_STATUS 0x%03x, ORPHAN_COUNT %u\n", r.first_class, r.addr_hi,
-         r.addr_lo, r.irq_status, r.orphans);
-}
-
-bool expect_log(Bench &b, const ErrorLogModel &model, const char *when) {
-  const LogRegisters want = model.registers();
-  const LogRegisters seen = read_log(b);
-  int cls = -1;
-  const char *field = ErrorLogModel::differs(want, seen, &cls);
-  if (!field) return true;
-  if (cls >= 0)
-    FAIL(b, "%s: %s%d is %u, the model expects %u", when, field, cls, seen.count[cls], want.count[cls]);
-  else
-    FAIL(b, "%s: %s differs from the model", when, field);
-  print_log("expected", want);
-  print_log("seen", seen);
-  return false;
-}
-
-void clear_log(Bench &b, ErrorLogModel &model) {
-  for (int n = 0; n < iny::kErrClasses; ++n) csr_write(b, INY_REG_ERR_COUNT(n), 0);
-  csr_write(b, INY_REG_IRQ_STATUS, INY_IRQ_MASK);
-  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
-  model.clear_counts();
-  model.clear_status(INY_IRQ_MASK);
-  model.clear_first();
 }
 
 // AXI OPERATIONS
@@ -471,7 +412,7 @@ bool body_link_down_fence(Bench &b, Rng &rng) {
     if (!fence_round(b, f, rng, round++, t)) return false;
   if (!burst_round(b, f, 0, 8) || !burst_round(b, f, 1, 150)) return false;
   set_ordered(b, 0, 0);
-  expect_log(b, f.log, "after the link-downs");
+  expect_log(b, g_test, f.log, "after the link-downs");
   return wrap_up(b, f);
 }
 
@@ -553,7 +494,7 @@ bool body_ecc_count_once(Bench &b, Rng &) {
                  slow ? "0.3" : "1");
         printf("%s: %s: ERR_COUNT%d %u, read of X answered %llu cycles after its AR\n", g_test, what, cls, count,
                static_cast<unsigned long long>(op->answer - op->accept));
-        expect_log(b, f.log, what);
+        expect_log(b, g_test, f.log, what);
         ++cases;
       }
     }
@@ -1199,7 +1140,7 @@ bool body_read_tracker_after_hold(Bench &b, Rng &) {
     FAIL(b, "the bank 0 reads did not cover %d cycles before to %d after the illegal message", kBefore,
          kReads - kBefore - 1);
   b.run(32);
-  expect_log(b, f.log, "after the illegal messages");
+  expect_log(b, g_test, f.log, "after the illegal messages");
 
   h.release_answer(held, b.cycle());
   if (!b.run_until([&] { return all_idle(b); }, 4000, "the held bank 1 read")) return false;

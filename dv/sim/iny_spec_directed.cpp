@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "iny_dcoh_regs.h"
+#include "iny_directed_log.h"
 #include "iny_log_model.h"
 #include "iny_traffic.h"
 
@@ -26,66 +27,6 @@ constexpr uint64_t kEitherBefore = 2;  // bursts from A-2 to A+1 around activati
 const char *g_test = "spec";
 
 #define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
-
-// CSR ACCESS
-bool csr_write(Bench &b, uint32_t addr, uint32_t data) {
-  b.apb.write(addr, data, nullptr, 0xF);
-  return b.run_until([&] { return b.apb.idle(); }, 100, "an APB write");
-}
-
-uint32_t csr_read(Bench &b, uint32_t addr) {
-  bool ok = true;
-  return b.read_csr(addr, &ok);
-}
-
-void set_tick(Bench &b, uint32_t tick) {
-  b.csr.timeout_tick = tick;
-  csr_write(b, INY_REG_TIMEOUT_TICK, tick);
-  b.scoreboard.set_timeout_tick(tick, b.cycle());
-}
-
-// ERROR LOG
-LogRegisters read_log(Bench &b) {
-  LogRegisters r{};
-  for (int n = 0; n < iny::kErrClasses; ++n) r.count[n] = csr_read(b, INY_REG_ERR_COUNT(n));
-  r.first_class = csr_read(b, INY_REG_ERR_FIRST_CLASS);
-  r.addr_lo = csr_read(b, INY_REG_ERR_FIRST_ADDR_LO);
-  r.addr_hi = csr_read(b, INY_REG_ERR_FIRST_ADDR_HI);
-  r.irq_status = csr_read(b, INY_REG_IRQ_STATUS);
-  r.orphans = csr_read(b, INY_REG_ORPHAN_COUNT);
-  return r;
-}
-
-void print_log(const char *name, const LogRegisters &r) {
-  printf("%s: %s counts", g_test, name);
-  for (int n = 0; n < iny::kErrClasses; ++n) printf(" %u", r.count[n]);
-  printf(", first 0x%08x address 0x%05x_%08x, IRQ_STATUS 0x%03x, ORPHAN_COUNT %u\n", r.first_class, r.addr_hi,
-         r.addr_lo, r.irq_status, r.orphans);
-}
-
-bool expect_log(Bench &b, const ErrorLogModel &model, const char *when) {
-  const LogRegisters want = model.registers();
-  const LogRegisters seen = read_log(b);
-  int cls = -1;
-  const char *field = ErrorLogModel::differs(want, seen, &cls);
-  if (!field) return true;
-  if (cls >= 0)
-    FAIL(b, "%s: %s%d is %u, the model expects %u", when, field, cls, seen.count[cls], want.count[cls]);
-  else
-    FAIL(b, "%s: %s differs from the model", when, field);
-  print_log("expected", want);
-  print_log("seen", seen);
-  return false;
-}
-
-void clear_log(Bench &b, ErrorLogModel &model) {
-  for (int n = 0; n < iny::kErrClasses; ++n) csr_write(b, INY_REG_ERR_COUNT(n), 0);
-  csr_write(b, INY_REG_IRQ_STATUS, INY_IRQ_MASK);
-  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
-  model.clear_counts();
-  model.clear_status(INY_IRQ_MASK);
-  model.clear_first();
-}
 
 // AXI OPERATIONS
 // Every burst of these tests covers one line, so one AXI answer belongs to one line operation.
@@ -516,7 +457,7 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
     return false;
   }
   f.log.event(err_class::EccUncorrectable, f.probe.ops[lone].accept, 0, false, lines[0]);
-  expect_log(b, f.log, "after the lone read");
+  expect_log(b, g_test, f.log, "after the lone read");
 
   // Port p reads the lines of bank p in turn, so every bank reads its data array in the same cycles, first the
   // double-bit lines, then the single-bit lines, then both mixed over all banks. Reads of one line follow each
@@ -548,14 +489,14 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
     if (seen != kRounds * kPorts) FAIL(b, "%s: %d of %d reads seen", what, seen, kRounds * kPorts);
     printf("%s: %s: %d reads answered over cycles %llu to %llu\n", g_test, what, seen,
            static_cast<unsigned long long>(first), static_cast<unsigned long long>(last));
-    expect_log(b, f.log, what);
+    expect_log(b, g_test, f.log, what);
     return !b.fatal();
   };
   if (!storm("double-bit storm", [&](int p, int r) { return bank_pick(p, r, 0); })) return false;
   if (!storm("single-bit storm", [&](int p, int r) { return bank_pick(p, r, 1); })) return false;
   if (!storm("mixed storm", [&](int p, int r) { return lines[(p * 3 + r) % lines.size()]; })) return false;
   printf("%s: %d reads of double-bit lines and %d of single-bit lines\n", g_test, double_reads, single_reads);
-  expect_log(b, f.log, "after the sustained reads");
+  expect_log(b, g_test, f.log, "after the sustained reads");
   return wrap_up(b, f);
 }
 
@@ -625,7 +566,7 @@ bool body_write_timeout_bulk(Bench &b, Rng &rng) {
   for (const auto &entry : cqid_line)
     if (entry.first != pick->first) f.log.event(err_class::Timeout, 0, entry.first, false, entry.second);
   f.log.orphaned(static_cast<int>(cqid_line.size()));
-  expect_log(b, f.log, "after the timeouts");
+  expect_log(b, g_test, f.log, "after the timeouts");
 
   // operations on orphaned lines fail at once
   for (int n = 0; n < 4; ++n) {
@@ -645,7 +586,7 @@ bool body_write_timeout_bulk(Bench &b, Rng &rng) {
   if (!b.run_until([&] { return all_idle(b); }, 20000, "the late answers")) return false;
   b.run(32);
   f.log.orphan_freed(static_cast<int>(cqid_line.size()));
-  expect_log(b, f.log, "after the late answers");
+  expect_log(b, g_test, f.log, "after the late answers");
   int landed = 0;
   for (const auto &entry : written) {
     const auto pulls = events_of(h, late_from, Link::D2hData, entry.first, 0);
@@ -707,7 +648,7 @@ bool body_illegal_rsp_busy(Bench &b, Rng &rng) {
     const uint64_t sent = b.cycle();
     b.run(40);
     f.log.event(err_class::IllegalMessage, sent, m.cqid, false, m.line);
-    expect_log(b, f.log, m.what);
+    expect_log(b, g_test, f.log, m.what);
   }
   uint8_t bad_data[kLineBytes];
   memset(bad_data, 0xA5, sizeof bad_data);
@@ -716,7 +657,7 @@ bool body_illegal_rsp_busy(Bench &b, Rng &rng) {
   h.send_raw_data(cy, bad_data, false);
   b.run(40);
   f.log.event(err_class::IllegalMessage, b.cycle(), cy, false, y);
-  expect_log(b, f.log, "H2D Data on the ItoMWr");
+  expect_log(b, g_test, f.log, "H2D Data on the ItoMWr");
 
   release_all(b);
   if (!b.run_until([&] { return all_idle(b); }, 10000, "the held answers")) return false;
@@ -729,7 +670,7 @@ bool body_illegal_rsp_busy(Bench &b, Rng &rng) {
     FAIL(b, "ItoMWr of Y sent %zu pull data messages, expected one with the written line", pulls.size());
   if (events_of(h, from, Link::D2hReq, x).size() != 1 || events_of(h, from, Link::D2hReq, y).size() != 1)
     FAIL(b, "a dropped message made a line send a second request");
-  expect_log(b, f.log, "after the held answers");
+  expect_log(b, g_test, f.log, "after the held answers");
   return wrap_up(b, f);
 }
 
@@ -792,7 +733,7 @@ bool body_victim_burst(Bench &b, Rng &rng) {
       FAIL(b, "miss on line 0x%llx answered SLVERR", static_cast<unsigned long long>(f.probe.ops[i].line));
   printf("%s: %d dirty victims of %zu M lines, at most %d write CQIDs open\n", g_test, victims, lines.size(),
          h.stats.most_open_writes);
-  expect_log(b, f.log, "after the victims");
+  expect_log(b, g_test, f.log, "after the victims");
   return wrap_up(b, f);
 }
 
@@ -859,7 +800,7 @@ bool body_cancel_unbound_evict(Bench &b, Rng &rng) {
     for (int dirty = 1; dirty >= 0; --dirty)
       for (int repeat = 0; repeat < 2; ++repeat)
         if (!cancel_run(b, rng, index++, dirty != 0, by_cqids != 0)) return false;
-  expect_log(b, f.log, "after the snoops");
+  expect_log(b, g_test, f.log, "after the snoops");
   return wrap_up(b, f);
 }
 
@@ -897,7 +838,7 @@ bool body_rsp_unbound_cqid(Bench &b, Rng &rng) {
   f.log.event(err_class::IllegalMessage, b.cycle(), iny::kCqidWriteBase + 7, false, 0);
   b.run(80);
   if (count_channel(h, from, Link::D2hData)) FAIL(b, "D2H Data sent for a write CQID that no request holds");
-  expect_log(b, f.log, "after the messages for unbound CQIDs");
+  expect_log(b, g_test, f.log, "after the messages for unbound CQIDs");
 
   release_all(b);
   if (!b.run_until([&] { return all_idle(b); }, 20000, "the held writes")) return false;
@@ -910,7 +851,7 @@ bool body_rsp_unbound_cqid(Bench &b, Rng &rng) {
     if (!same(memory, entry.second))
       FAIL(b, "host memory of line 0x%llx is not the written line", static_cast<unsigned long long>(entry.first));
   }
-  expect_log(b, f.log, "after the writes");
+  expect_log(b, g_test, f.log, "after the writes");
   return wrap_up(b, f);
 }
 
@@ -936,7 +877,7 @@ bool body_cqid_rebind_dup(Bench &b, Rng &rng) {
   h.send_raw_rsp(iny::h2d_rsp::ExtCmp, c, 0, 0);
   f.log.event(err_class::IllegalMessage, b.cycle(), c, false, 0);
   b.run(40);
-  expect_log(b, f.log, "duplicate ExtCmp while the CQID is free");
+  expect_log(b, g_test, f.log, "duplicate ExtCmp while the CQID is free");
 
   // strong writes one at a time until one is given C
   h.knobs.hold_writes = true;
@@ -972,7 +913,7 @@ bool body_cqid_rebind_dup(Bench &b, Rng &rng) {
   h.send_raw_data(c, junk, false);
   f.log.event(err_class::IllegalMessage, b.cycle(), c, false, line);
   b.run(40);
-  expect_log(b, f.log, "duplicates while the CQID is bound again");
+  expect_log(b, g_test, f.log, "duplicates while the CQID is bound again");
   if (!events_of(h, from, Link::D2hData, line).empty()) FAIL(b, "a duplicate made the ItoMWr send its data");
 
   release_all(b);
@@ -984,7 +925,7 @@ bool body_cqid_rebind_dup(Bench &b, Rng &rng) {
   for (const Op &o : f.probe.ops)
     if (o.write && o.line == line) op = &o;
   if (!op || op->resp != iny::axi_resp::OKAY) FAIL(b, "new use of CQID %u did not complete with OKAY", c);
-  expect_log(b, f.log, "after the new use");
+  expect_log(b, g_test, f.log, "after the new use");
   return wrap_up(b, f);
 }
 
@@ -1035,7 +976,7 @@ bool body_link_down_unbound(Bench &b, Rng &rng) {
     FAIL(b, "ERR_FIRST_ADDR line 0x%llx is none of the dirty lines", static_cast<unsigned long long>(recorded));
   f.log.event(err_class::DirtyLost, down, 0, false, recorded);
   f.log.events(err_class::DirtyLost, kDirty - 1, down);
-  expect_log(b, f.log, "after the link-down");
+  expect_log(b, g_test, f.log, "after the link-down");
 
   // every CQID is free again
   const size_t ops_from = f.probe.ops.size();
@@ -1131,7 +1072,7 @@ bool body_write_stall_reads(Bench &b, Rng &rng) {
     if (f.probe.ops[i].resp != iny::axi_resp::SLVERR || !f.probe.ops[i].answered)
       FAIL(b, "held strong write to line 0x%llx not answered SLVERR", static_cast<unsigned long long>(f.probe.ops[i].line));
   const LogRegisters stalled = read_log(b);
-  print_log("log during the stall", stalled);
+  print_log(g_test, "log during the stall", stalled);
 
   release_all(b);
   if (!b.run_until([&] { return all_idle(b); }, 40000, "the late answers")) return false;
@@ -1166,10 +1107,10 @@ bool body_write_stall_reads(Bench &b, Rng &rng) {
   int cls = -1;
   if (const char *field = ErrorLogModel::differs(want, stalled, &cls)) {
     FAIL(b, "during the stall: %s%s differs from the model", field, cls >= 0 ? std::to_string(cls).c_str() : "");
-    print_log("expected", want);
+    print_log(g_test, "expected", want);
   }
   f.log.orphan_freed(static_cast<int>(strong_cqids.size() + victims.size()));
-  expect_log(b, f.log, "after the late answers");
+  expect_log(b, g_test, f.log, "after the late answers");
 
   if (!b.flush_cache()) return false;
   if (!b.run_until([&] { return all_idle(b); }, 40000, "the flush")) return false;

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "iny_dcoh_regs.h"
+#include "iny_directed_log.h"
 #include "iny_log_model.h"
 #include "iny_traffic.h"
 
@@ -18,60 +19,6 @@ namespace err_class = iny::err_class;
 const char *g_test = "ver";
 
 #define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
-
-// CSR ACCESS
-bool csr_write(Bench &b, uint32_t addr, uint32_t data) {
-  b.apb.write(addr, data, nullptr, 0xF);
-  return b.run_until([&] { return b.apb.idle(); }, 100, "an APB write");
-}
-
-uint32_t csr_read(Bench &b, uint32_t addr) {
-  bool ok = true;
-  return b.read_csr(addr, &ok);
-}
-
-// ERROR LOG
-LogRegisters read_log(Bench &b) {
-  LogRegisters r{};
-  for (int n = 0; n < iny::kErrClasses; ++n) r.count[n] = csr_read(b, INY_REG_ERR_COUNT(n));
-  r.first_class = csr_read(b, INY_REG_ERR_FIRST_CLASS);
-  r.addr_lo = csr_read(b, INY_REG_ERR_FIRST_ADDR_LO);
-  r.addr_hi = csr_read(b, INY_REG_ERR_FIRST_ADDR_HI);
-  r.irq_status = csr_read(b, INY_REG_IRQ_STATUS);
-  r.orphans = csr_read(b, INY_REG_ORPHAN_COUNT);
-  return r;
-}
-
-void print_log(const char *name, const LogRegisters &r) {
-  printf("%s: %s counts", g_test, name);
-  for (int n = 0; n < iny::kErrClasses; ++n) printf(" %u", r.count[n]);
-  printf(", first 0x%08x address 0x%05x_%08x, IRQ_STATUS 0x%03x, ORPHAN_COUNT %u\n", r.first_class, r.addr_hi,
-         r.addr_lo, r.irq_status, r.orphans);
-}
-
-bool expect_log(Bench &b, const ErrorLogModel &model, const char *when) {
-  const LogRegisters want = model.registers();
-  const LogRegisters seen = read_log(b);
-  int cls = -1;
-  const char *field = ErrorLogModel::differs(want, seen, &cls);
-  if (!field) return true;
-  if (cls >= 0)
-    FAIL(b, "%s: %s%d is %u, the model expects %u", when, field, cls, seen.count[cls], want.count[cls]);
-  else
-    FAIL(b, "%s: %s differs from the model", when, field);
-  print_log("expected", want);
-  print_log("seen", seen);
-  return false;
-}
-
-void clear_log(Bench &b, ErrorLogModel &model) {
-  for (int n = 0; n < iny::kErrClasses; ++n) csr_write(b, INY_REG_ERR_COUNT(n), 0);
-  csr_write(b, INY_REG_IRQ_STATUS, INY_IRQ_MASK);
-  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
-  model.clear_counts();
-  model.clear_status(INY_IRQ_MASK);
-  model.clear_first();
-}
 
 // AXI OPERATIONS
 // Every burst here covers one line, so one AXI answer belongs to one line operation.
@@ -423,7 +370,7 @@ bool illegal_round(Bench &b, Frame &f, Rng &rng, bool flush, int round, int offs
   f.log.event(err_class::IllegalMessage, sent->cycle, cqid, false, x);
   const std::string when = std::string("round ") + std::to_string(round) + ", " + bad.what + " for CQID " +
                            std::to_string(cqid);
-  expect_log(b, f.log, when.c_str());
+  expect_log(b, g_test, f.log, when.c_str());
 
   // T then completes on its own answer
   release_all(b);
@@ -467,7 +414,7 @@ bool illegal_busy(Bench &b, Rng &rng, bool flush) {
          "retired\n",
          g_test, st.rounds, static_cast<long long>(st.offset.low), static_cast<long long>(st.offset.high), pairs,
          kOpKinds * 4, st.idle_bank_ops, st.late_rounds);
-  expect_log(b, f.log, "at the end");
+  expect_log(b, g_test, f.log, "at the end");
   return wrap_up(b, f);
 }
 
@@ -755,7 +702,7 @@ bool drop_round(Bench &b, Frame &f, Rng &rng, int round, int which) {
     return false;
   f.log.event(err_class::IllegalDrop, rsp_for(h, drop_from, cqid)->cycle, cqid, false, x);
   b.run(40);
-  expect_log(b, f.log, drop_case_name(which));
+  expect_log(b, g_test, f.log, drop_case_name(which));
 
   release_all(b);
   if (!b.run_until([&] { return all_idle(b); }, 20000, "the write after the drop")) return false;
@@ -830,7 +777,7 @@ bool body_park_chain_read(Bench &b, Rng &rng) {
          g_test, st.rounds, static_cast<long long>(st.read_after_write.low),
          static_cast<long long>(st.read_after_write.high), static_cast<long long>(st.read_after_pull.low),
          static_cast<long long>(st.read_after_pull.high));
-  expect_log(b, f.log, "at the end");
+  expect_log(b, g_test, f.log, "at the end");
   return wrap_up(b, f);
 }
 
@@ -853,7 +800,7 @@ bool body_snoop_own_hit(Bench &b, Rng &rng) {
            static_cast<long long>(st.offset[which].high));
   printf("%s: the snoop of X saw the write in %d of %d rounds, the miss took X ahead of the write in %d of %d\n",
          g_test, st.write_first, st.rounds[kSnoopSameLine], st.x_evicted, st.rounds[kMissSameSet]);
-  expect_log(b, f.log, "at the end");
+  expect_log(b, g_test, f.log, "at the end");
   return wrap_up(b, f);
 }
 
@@ -875,6 +822,6 @@ bool body_illegal_drop_kinds(Bench &b, Rng &rng) {
       if (!drop_round(b, f, rng, round++, which)) return false;
   }
   printf("%s: %d drops\n", g_test, round);
-  expect_log(b, f.log, "at the end");
+  expect_log(b, g_test, f.log, "at the end");
   return wrap_up(b, f);
 }
