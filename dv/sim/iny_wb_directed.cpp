@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "iny_dcoh_regs.h"
+#include "iny_directed_log.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -25,23 +26,7 @@ const char *g_test = "wb";
 
 #define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
 
-// CSR ACCESS
-bool csr_write(Bench &b, uint32_t addr, uint32_t data) {
-  b.apb.write(addr, data, nullptr, 0xF);
-  return b.run_until([&] { return b.apb.idle(); }, 100, "an APB write");
-}
-
-uint32_t csr_read(Bench &b, uint32_t addr) {
-  bool ok = true;
-  return b.read_csr(addr, &ok);
-}
-
-void set_tick(Bench &b, uint32_t tick) {
-  b.csr.timeout_tick = tick;
-  csr_write(b, INY_REG_TIMEOUT_TICK, tick);
-  b.scoreboard.set_timeout_tick(tick, b.cycle());
-}
-
+// ERROR LOG
 void clear_log(Bench &b) {
   for (int n = 0; n < INY_ERR_CLASSES; ++n) csr_write(b, INY_REG_ERR_COUNT(n), 0);
   csr_write(b, INY_REG_IRQ_STATUS, INY_IRQ_MASK);
