@@ -310,6 +310,7 @@ package iny_pkg;
     d2h_rsp_op_e rsp;
     snoop_src_e source;
     logic poison;
+    logic waited;  // parked and woken: the waiting class at D2H Rsp
   } snoop_result_t;
 
   // LINK MESSAGES INSIDE THE BLOCK

@@ -195,6 +195,7 @@ module iny_tag_decide
     snoop_result.snp_trk = op.snp_trk;
     snoop_result.rsp = RSP_I_HIT_I;
     snoop_result.source = SNP_SRC_NONE;
+    snoop_result.waited = op.replay;
     cmpl_valid = 1'b0;
     cmpl = '0;
     cmpl.port = op.port;
