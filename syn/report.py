@@ -80,6 +80,23 @@ def setup_paths(text):
     return paths
 
 
+def named_paths(text):
+    paths = []
+    for block in text.split("Named: ")[1:]:
+        name = block.split()[0]
+        if " no match for " in block.splitlines()[0]:
+            fail(f"named path {name}: {block.splitlines()[0].split(' no match for ')[1]} matches nothing")
+        start = re.search(r"Startpoint: (.*)", block)
+        end = re.search(r"Endpoint: (.*)", block)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", block, re.M)
+        if not start or not end or not slack:
+            fail(f"unparsed named path {name} in sta_named_paths.rpt")
+        paths.append((name, float(slack.group(1)), pin_of(start.group(1)), pin_of(end.group(1))))
+    if not paths:
+        fail("no named paths in sta_named_paths.rpt")
+    return paths
+
+
 def main():
     reports = Path(sys.argv[1])
     cells, area, macros = cell_summary(read(reports / "synth_stat.txt"))
@@ -87,6 +104,7 @@ def main():
     hold = worst_slack(read(reports / "sta_worst_hold.rpt"), "sta_worst_hold.rpt")
     tns = total_slack(read(reports / "sta_tns.rpt"))
     paths = setup_paths(read(reports / "sta_setup_paths.rpt"))
+    named = named_paths(read(reports / "sta_named_paths.rpt"))
 
     print(f"synth: cells {cells}, area {area:.0f} um2, macros {macros}")
     print(f"synth: worst setup slack {setup} ps at {CLOCK_PS} ps, total {tns} ps, "
@@ -95,6 +113,10 @@ def main():
     print("synth: worst setup paths (slack ps, start unit -> end unit, start point -> end point)")
     for slack, start, end in paths:
         print(f"  {slack:9.1f}  {unit_of(start)} -> {unit_of(end)}")
+        print(f"             {start} -> {end}")
+    print("synth: named paths (slack ps, name, start point -> end point)")
+    for name, slack, start, end in named:
+        print(f"  {slack:9.1f}  {name}")
         print(f"             {start} -> {end}")
 
 

@@ -15,4 +15,56 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -digit
   > $report_dir/sta_setup_paths.rpt
 report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -digits 1 \
   > $report_dir/sta_hold_paths.rpt
+
+# NAMED PATHS
+# Structures that the worst paths can hide, each reported alone. A pattern that matches nothing is written as such,
+# and report.py fails on it, so a renamed structure is noticed.
+set named_paths {
+  {snoop_response_pick {cells u_snp.u_rsp_age.*} {}}
+  {tag_s2_compare_with_forwarding {} {cells u_tag.g_bank*.u_bank.u_lookup.s3*}}
+  {axi_read_slot_next {cells u_axi_in_*.u_rd.slot_next*} {}}
+  {write_tracker_retire_lanes {} {cells u_wb.u_retire.*}}
+  {reorder_slot_to_macro_address {} {pins u_axi_in_*.u_rd.u_rob_data.*u_macro/*addr_in*}}
+  {data_write_to_macro_rows {} {pins u_data.g_bank*.u_bank.u_array.*u_macro/wd_in*}}
+}
+proc named_objects {spec} {
+  if {$spec eq {}} {
+    return {}
+  }
+  lassign $spec kind pattern
+  if {$kind eq "cells"} {
+    return [get_cells -quiet $pattern]
+  }
+  return [get_pins -quiet $pattern]
+}
+set named_report [open $report_dir/sta_named_paths.rpt w]
+close $named_report
+foreach entry $named_paths {
+  lassign $entry name from_spec to_spec
+  set from [named_objects $from_spec]
+  set to [named_objects $to_spec]
+  set args {}
+  if {$from_spec ne {}} {
+    if {[llength $from] == 0} {
+      set named_report [open $report_dir/sta_named_paths.rpt a]
+      puts $named_report "Named: $name no match for [lindex $from_spec 1]"
+      close $named_report
+      continue
+    }
+    lappend args -from $from
+  }
+  if {$to_spec ne {}} {
+    if {[llength $to] == 0} {
+      set named_report [open $report_dir/sta_named_paths.rpt a]
+      puts $named_report "Named: $name no match for [lindex $to_spec 1]"
+      close $named_report
+      continue
+    }
+    lappend args -to $to
+  }
+  set named_report [open $report_dir/sta_named_paths.rpt a]
+  puts $named_report "Named: $name"
+  close $named_report
+  report_checks -path_delay max -group_path_count 1 -digits 1 {*}$args >> $report_dir/sta_named_paths.rpt
+}
 exit
