@@ -947,27 +947,49 @@ Illegal and late messages
 -------------------------
 
 The block checks every H2D Rsp and H2D Data against the tracker its CQID
-names. Each of the following is dropped, leaves the tracker as it was, and
-logs class ILLEGAL_MESSAGE:
+names. A message that fails the check is illegal. It is dropped and logged,
+and it leaves the tracker exactly as it was. The tracker still completes on a
+later legal answer, or times out (see `Timeouts`_), so an illegal message
+never loses a dirty line or a partial write.
+
+GO_WritePull_Drop is legal only on CleanEvict. On a busy tracker of any other
+request (RdAny, RdShared, RdOwn, RdOwnNoData, CLFlush, CacheFlushed,
+DirtyEvict, CleanEvictNoData, WrInv, ItoMWr, WOWrInv, WOWrInvF) it is an
+illegal drop and logs class ILLEGAL_DROP, whatever answers the tracker has
+already received. No data is sent and the tracker keeps waiting for its legal
+answers.
+
+Every other illegal message logs class ILLEGAL_MESSAGE:
 
 - a CQID above 324,
-- a CQID whose tracker is free,
-- a write CQID (256 to 319) that is bound to no write tracker, which
-  includes every write CQID whose last tracker has retired,
+- a CQID whose tracker is free, whatever the opcode (GO_WritePull_Drop
+  included),
+- a write CQID (256 to 319) that is bound to no write tracker, whatever the
+  opcode, which includes every write CQID whose last tracker has retired,
 - an opcode or GO state that the request does not allow (see `Legal
   answers`_), or one the tracker does not expect at that point, such as a
   second GO, a second H2D Data, H2D Data for RdOwnNoData or for any write
-  tracker, or ExtCmp after GO_ERR_WritePull,
+  tracker, ExtCmp after GO_ERR_WritePull, or GO_WritePull_Drop on a
+  CleanEvict that has already had its GO_WritePull or GO_WritePull_Drop,
 - an opcode or GO state outside the enum encodings.
+
+Both classes log the CQID and the line of the busy tracker it names. A free
+tracker, an unbound write CQID, a CQID above 324 and CacheFlushed give
+address 0. The line of a read tracker is looked up after the check, at most
+16 cycles after the message is accepted. If the tracker has been allocated
+again between the check and the lookup, the event is logged with address 0
+and ``LINE_UNKNOWN`` set in ``ERR_FIRST_CLASS``. A tracker that is not
+allocated again within 16 cycles of the message is always logged with its
+line. Allocation is never held back for the lookup.
+
+The H2D input logs its events in the order the messages were accepted, and
+messages accepted in one cycle in the order H2D Rsp lane 0, H2D Rsp lane 1,
+H2D Data. It holds eight events, and an illegal message that finds it full is
+neither logged nor counted. Messages for a bound write CQID are judged by
+the write tracker and logged by the write trackers, not by the H2D input.
 
 An H2D Req whose opcode is not SnpData, SnpInv or SnpCur is dropped without
 a response and logged with its UQID. Its credit is returned.
-
-GO_WritePull_Drop on anything but CleanEvict is a protocol error with its own
-class (ILLEGAL_DROP). No data is sent, the tracker retires at once, and the
-write it belongs to completes with SLVERR. On a DirtyEvict the dirty data is
-lost. A partial write is never dropped. Any message that arrives later for
-that CQID is judged against whatever tracker holds the CQID by then.
 
 A tracker that times out is orphaned (see `Timeouts`_). Late messages for an
 orphaned tracker are legal and are handled as usual, except that nothing more
@@ -1272,8 +1294,8 @@ Error handling summary
    * - GO_ERR_WritePull
      - Data still sent. The write completes with SLVERR.
    * - illegal GO_WritePull_Drop
-     - No data, tracker retires, write completes with SLVERR.
-   * - illegal H2D message
+     - Dropped, tracker unchanged, see `Illegal and late messages`_.
+   * - other illegal H2D message
      - Dropped, tracker unchanged, see `Illegal and late messages`_.
    * - timeout
      - Tracker orphaned, see `Timeouts`_.
@@ -1495,6 +1517,11 @@ word aligned. The port behaves as follows:
 
 - ``apb_pready`` is high in every access phase, so each transfer takes the
   two cycles of a zero-wait-state APB access.
+- The address is decoded in the setup phase (``apb_psel`` high,
+  ``apb_penable`` low), and the read data is registered at the end of it.
+  ``apb_prdata`` comes from a flop and holds that value through the access
+  phase, so a read returns the register as it was in the setup phase. Outside
+  the access phase of a read, ``apb_prdata`` is unspecified.
 - ``apb_pslverr`` is always 0. A read of an unmapped address returns 0, and a
   write to an unmapped address is ignored.
 - ``apb_paddr[1:0]`` is ignored.
@@ -1639,6 +1666,13 @@ Register map
      - [8]
      - RO, 0
      - ``ID_IS_UQID``. 1 when ``ID`` holds a UQID, 0 for a CQID.
+   * -
+     -
+     - [9]
+     - RO, 0
+     - ``LINE_UNKNOWN``. 1 when the first error is an illegal H2D message
+       for a read tracker that was allocated again before its line was
+       looked up. The address then reads 0.
    * -
      -
      - [27:16]
@@ -1805,12 +1839,14 @@ Error classes
    * - 5
      - ILLEGAL_DROP
      - CQID
-     - GO_WritePull_Drop on a request other than CleanEvict.
+     - GO_WritePull_Drop on a busy tracker whose request is not CleanEvict.
+       The message is dropped and the tracker is unchanged.
    * - 6
      - ILLEGAL_MESSAGE
      - CQID or UQID
      - An H2D Rsp or Data dropped because its CQID is out of range, names a
-       free tracker, or carries an opcode or GO state the tracker does not
+       free tracker or an unbound write CQID (any opcode, GO_WritePull_Drop
+       included), or carries an opcode or GO state the tracker does not
        expect at that point. Also an H2D Req with an opcode outside
        SnpData, SnpInv and SnpCur (ID is its UQID).
    * - 7
@@ -1830,13 +1866,32 @@ Error classes
 
 ``ERR_FIRST_CLASS``, ``ERR_FIRST_ADDR_LO`` and ``ERR_FIRST_ADDR_HI`` load
 together on the first error seen while ``VALID`` is 0. Every class except
-ECC_CORRECTED loads them, because a corrected error needs no follow-up. The address is the
-line address of the tracker, snoop or line concerned. It is 0 for class 9
-and for an illegal H2D Rsp or Data whose CQID names no busy tracker (an
-unbound write CQID among them) or names CacheFlushed, which has no line.
-When two errors occur in one
-cycle the lower class number is recorded. Counts and status bits take every
-error, recorded or not.
+ECC_CORRECTED loads them, because a corrected error needs no follow-up. The
+address is the line address of the tracker, snoop or line concerned. It is 0
+for class 9, for an illegal H2D Rsp or Data whose CQID names no busy tracker
+(an unbound write CQID among them) or names CacheFlushed, which has no line,
+and with ``LINE_UNKNOWN`` (see `Illegal and late messages`_).
+
+When errors reach the log in the same cycle, the lowest class number is
+recorded. Among errors of that class, the one from the lowest source is
+recorded. The sources, from lowest to highest, are:
+
+1. the data banks 0 to 3 (ECC_UNCORRECTABLE),
+2. the H2D input (illegal H2D Rsp and Data, except those for a bound write
+   CQID),
+3. the read trackers,
+4. the write trackers,
+5. the snoop trackers,
+6. the whole-cache flush,
+7. the CLFlush trackers, then CacheFlushed,
+8. the recovery sweep of banks 0 to 3.
+
+Each source passes at most one event per cycle to the log, so no two
+trackers of one source meet there. The H2D input passes its events in the
+order given in `Illegal and late messages`_, so of two illegal messages it
+logs, the one accepted first, or on the lower lane in the same cycle, is
+recorded. Counts and status bits take every error that reaches the log,
+recorded or not.
 
 Targets
 =======
