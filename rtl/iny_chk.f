@@ -3,7 +3,9 @@ rtl/chk/iny_d2h_arb_chk.sv
 rtl/chk/iny_data_chk.sv
 rtl/chk/iny_data_inject_chk.sv
 rtl/chk/iny_fifo_chk.sv
-rtl/chk/iny_h2d_in_chk.sv
+rtl/chk/iny_h2d_rsp_chk.sv
+rtl/chk/iny_h2d_data_chk.sv
+rtl/chk/iny_h2d_err_chk.sv
 rtl/chk/iny_maint_chk.sv
 rtl/chk/iny_mshr_chk.sv
 rtl/chk/iny_mshr_tick_chk.sv

@@ -11,6 +11,7 @@ rtl/if/iny_snp_if.sv
 rtl/if/iny_h2d_rt_if.sv
 rtl/if/iny_h2d_wt_if.sv
 rtl/if/iny_h2d_maint_if.sv
+rtl/if/iny_h2d_drop_if.sv
 rtl/if/iny_d2h_if.sv
 rtl/if/iny_cmpl_if.sv
 rtl/if/iny_ord_if.sv
@@ -26,6 +27,7 @@ rtl/lib/iny_rr_arb.sv
 rtl/lib/iny_err_merge.sv
 rtl/lib/iny_stale_count.sv
 rtl/core/iny_tag_pkg.sv
+rtl/core/iny_h2d_pkg.sv
 rtl/core/iny_axi_burst.sv
 rtl/core/iny_axi_burst_lines.sv
 rtl/core/iny_axi_in.sv
@@ -34,6 +36,9 @@ rtl/core/iny_axi_in_wr.sv
 rtl/core/iny_d2h_arb.sv
 rtl/core/iny_data.sv
 rtl/core/iny_data_bank.sv
+rtl/core/iny_h2d_rsp.sv
+rtl/core/iny_h2d_data.sv
+rtl/core/iny_h2d_err.sv
 rtl/core/iny_h2d_in.sv
 rtl/core/iny_clflush.sv
 rtl/core/iny_maint.sv

@@ -37,7 +37,6 @@ package iny_pkg;
   localparam int unsigned H2dRspDepth = 8;
   localparam int unsigned H2dDataDepth = 8;
   localparam int unsigned H2dRspApplyLatency = 2;  // cycles from accept to tracker update
-  localparam int unsigned RtLineLookupWindow = 16;  // cycles from an H2D check to the read of its tracker's line
   localparam int unsigned WbufReadLatency = 2;  // cycles from read request to data
   localparam int unsigned FillReadLatency = 2;
 

@@ -1,4 +1,4 @@
-// Assertions for the shared age tick, the orphan flags and the allocation hold of all read trackers.
+// Assertions for the shared age tick and the orphan flags of all read trackers.
 module iny_mshr_tick_chk
   import iny_pkg::*;
 #(
@@ -11,11 +11,7 @@ module iny_mshr_tick_chk
     input logic             age_tick,
 
     input logic [NumRdTrk-1:0] busy,
-    input logic [NumRdTrk-1:0] orphaned,
-
-    input logic                alloc_hold,
-    input logic [NumBanks-1:0] free_spare,
-    input logic [NumBanks-1:0] alloc_valid
+    input logic [NumRdTrk-1:0] orphaned
 );
 
   // Registered twice before it reaches the banks.
@@ -58,9 +54,6 @@ module iny_mshr_tick_chk
   a_orphaned_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~busy) == '0);
 
-  a_alloc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_hold |-> (alloc_valid & ~free_spare) == '0);
-
 endmodule
 
 bind iny_mshr iny_mshr_tick_chk #(
@@ -71,8 +64,5 @@ bind iny_mshr iny_mshr_tick_chk #(
     .timeout_tick(csr.ctrl.timeout_tick),
     .age_tick    (age_tick_q),
     .busy        (rt.busy),
-    .orphaned    (rt.orphaned),
-    .alloc_hold  (h2d_rt.alloc_hold),
-    .free_spare  (bank_free_spare),
-    .alloc_valid (rt.alloc_valid)
+    .orphaned    (rt.orphaned)
 );

@@ -71,24 +71,31 @@ module iny_clflush
   assign abort = !link_active;
 
   // ALLOCATION GRANT
-  logic [NumBanks-1:0] gnt_q;
-  clf_trk_t gnt_idx_q;
+  // The S2 requests are registered and arbitrated in the cycle their ops reach S3, so the grant
+  // depends only on flops here and no bank's S3 waits on another bank's logic.
+  logic [NumBanks-1:0] req_q;
   logic [NumClfTrk-1:0] free_vec;
   clf_trk_t free_idx;
   logic [NumBanks-1:0] eligible;
   logic [NumBanks-1:0] grant;
 
-  // The tracker granted last cycle may be taken this cycle, so it is not offered again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= '0;
+    end else begin
+      req_q <= alloc_req;
+    end
+  end
+
   always_comb begin
     free_vec = ~busy;
-    if (gnt_q != '0) free_vec[gnt_idx_q] = 1'b0;
     free_idx = '0;
     for (int i = NumClfTrk - 1; i >= 0; i--) begin
       if (free_vec[i]) free_idx = clf_trk_t'(i);
     end
   end
 
-  assign eligible = ((free_vec != '0) && link_active && !flush_hold) ? alloc_req : '0;
+  assign eligible = ((free_vec != '0) && link_active && !flush_hold) ? req_q : '0;
 
   iny_rr_arb #(
       .Width(NumBanks)
@@ -100,18 +107,8 @@ module iny_clflush
       .grant  (grant)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gnt_q <= '0;
-      gnt_idx_q <= '0;
-    end else begin
-      gnt_q <= grant;
-      if (eligible != '0) gnt_idx_q <= free_idx;
-    end
-  end
-
-  assign alloc_gnt = gnt_q;
-  assign alloc_idx = gnt_idx_q;
+  assign alloc_gnt = grant;
+  assign alloc_idx = free_idx;
 
   // TRACKER STATE
   logic             alloc_any;
@@ -150,9 +147,9 @@ module iny_clflush
       orphaned <= '0;
     end else begin
       if (alloc_any) begin
-        busy[gnt_idx_q] <= 1'b1;
-        sent[gnt_idx_q] <= 1'b0;
-        go_seen[gnt_idx_q] <= 1'b0;
+        busy[free_idx] <= 1'b1;
+        sent[free_idx] <= 1'b0;
+        go_seen[free_idx] <= 1'b0;
       end
       if (load && !load_cf) sent[load_idx] <= 1'b1;
       for (int lane = 0; lane < 2; lane++) begin
@@ -183,7 +180,7 @@ module iny_clflush
       end
     end else begin
       for (int i = 0; i < NumClfTrk; i++) begin
-        if ((alloc_any && (gnt_idx_q == clf_trk_t'(i))) || abort) begin
+        if ((alloc_any && (free_idx == clf_trk_t'(i))) || abort) begin
           age[i] <= '0;
           timed_out[i] <= 1'b0;
         end else begin
@@ -211,9 +208,9 @@ module iny_clflush
 
   always_ff @(posedge clk) begin
     if (alloc_any) begin
-      line[gnt_idx_q]  <= alloc_pick_line;
-      port[gnt_idx_q]  <= alloc_pick_port;
-      burst[gnt_idx_q] <= alloc_pick_burst;
+      line[free_idx]  <= alloc_pick_line;
+      port[free_idx]  <= alloc_pick_port;
+      burst[free_idx] <= alloc_pick_burst;
     end
   end
 

@@ -69,11 +69,13 @@ module iny_maint
 
   // APB ACCESS
   logic access;
+  logic setup;
   logic write_access;
   logic [11:0] word_addr;
   logic [31:0] byte_mask;
 
   assign access = apb_psel && apb_penable && rst_n;
+  assign setup = apb_psel && !apb_penable;
   assign write_access = access && apb_pwrite;
   assign word_addr = {apb_paddr[11:2], 2'b00};
   assign apb_pready = access;
@@ -466,6 +468,8 @@ module iny_maint
   err_event_t first_pick;
   logic first_valid;
   logic first_is_uqid;
+  logic first_pick_unknown;
+  logic first_unknown;
   err_event_t first_error;
   logic [NumErrClasses-1:0][31:0] err_count;
   logic [NumErrClasses-1:0] irq_status;
@@ -512,11 +516,13 @@ module iny_maint
 
     first_pick_found = 1'b0;
     first_pick_is_uqid = 1'b0;
+    first_pick_unknown = 1'b0;
     first_pick = '0;
     for (int source = 0; source < NumLogSrc; source++) begin
       if (log_valid[source] && (log_event[source].err_class == first_class) && !first_pick_found) begin
         first_pick_found = 1'b1;
         first_pick_is_uqid = (source == ErrSrcSnp);
+        first_pick_unknown = (source == ErrSrcH2d) && h2d_maint.err_line_unknown;
         first_pick = log_event[source];
       end
     end
@@ -528,6 +534,7 @@ module iny_maint
     if (!rst_n) begin
       first_valid <= 1'b0;
       first_is_uqid <= 1'b0;
+      first_unknown <= 1'b0;
       first_error <= '0;
       err_count <= '0;
       irq_status <= '0;
@@ -537,10 +544,12 @@ module iny_maint
       if (write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31]) begin
         first_valid   <= first_pick_valid;
         first_is_uqid <= first_pick_valid && first_pick_is_uqid;
+        first_unknown <= first_pick_valid && first_pick_unknown;
         first_error   <= first_pick_valid ? first_pick : '0;
       end else if (!first_valid && first_pick_valid) begin
         first_valid   <= 1'b1;
         first_is_uqid <= first_pick_is_uqid;
+        first_unknown <= first_pick_unknown;
         first_error   <= first_pick;
       end
 
@@ -596,37 +605,54 @@ module iny_maint
   end
 
   // READ DATA
+  // Decoded in the setup phase and held in a flop through the access phase, so no path runs from
+  // apb_paddr to apb_prdata.
+  logic [31:0] read_value;
+  logic [31:0] read_data_q;
+
   always_comb begin
-    apb_prdata = '0;
+    read_value = '0;
     unique case (word_addr)
-      RegCtrl: apb_prdata = {28'd0, clean_victim, rd_shared, alloc_enable};
-      RegSnoopDataBound: apb_prdata = {24'd0, snoop_data_bound};
-      RegTimeoutTick: apb_prdata = {8'd0, timeout_tick};
-      RegWeakWriteCap: apb_prdata = {25'd0, weak_write_cap};
+      RegCtrl: read_value = {28'd0, clean_victim, rd_shared, alloc_enable};
+      RegSnoopDataBound: read_value = {24'd0, snoop_data_bound};
+      RegTimeoutTick: read_value = {8'd0, timeout_tick};
+      RegWeakWriteCap: read_value = {25'd0, weak_write_cap};
       RegOrderedId0, RegOrderedId0 + 12'h4, RegOrderedId0 + 12'h8, RegOrderedId0 + 12'hC: begin
-        apb_prdata = {16'd0, ordered_id[word_addr[3:2]]};
+        read_value = {16'd0, ordered_id[word_addr[3:2]]};
       end
-      RegFlushStatus: apb_prdata = {29'd0, flush_error, flush_done, flush_busy};
-      RegStatus: apb_prdata = {29'd0, link_up_pin, csr.link_active, !csr.ports_open};
-      RegOrphanCount: apb_prdata = 32'(orphan_count);
+      RegFlushStatus: read_value = {29'd0, flush_error, flush_done, flush_busy};
+      RegStatus: read_value = {29'd0, link_up_pin, csr.link_active, !csr.ports_open};
+      RegOrphanCount: read_value = 32'(orphan_count);
       RegErrFirstClass: begin
-        apb_prdata = {first_valid, 3'd0, first_error.tag, 7'd0, first_is_uqid, 4'd0, 4'(first_error.err_class)};
+        read_value = {
+          first_valid, 3'd0, first_error.tag, 6'd0, first_unknown, first_is_uqid, 4'd0, 4'(first_error.err_class)
+        };
       end
-      RegErrFirstAddrLo: apb_prdata = {first_error.line[25:0], 6'd0};
-      RegErrFirstAddrHi: apb_prdata = {12'd0, first_error.line[LineAddrW-1:26]};
-      RegIrqStatus: apb_prdata = 32'(irq_status);
-      RegIrqEnable: apb_prdata = 32'(irq_enable);
-      RegEccInjectCtrl: apb_prdata = ecc_ctrl_value;
-      RegEccInjectBits: apb_prdata = ecc_bits_value;
-      RegEccInjectLoc: apb_prdata = ecc_loc_value;
+      RegErrFirstAddrLo: read_value = {first_error.line[25:0], 6'd0};
+      RegErrFirstAddrHi: read_value = {12'd0, first_error.line[LineAddrW-1:26]};
+      RegIrqStatus: read_value = 32'(irq_status);
+      RegIrqEnable: read_value = 32'(irq_enable);
+      RegEccInjectCtrl: read_value = ecc_ctrl_value;
+      RegEccInjectBits: read_value = ecc_bits_value;
+      RegEccInjectLoc: read_value = ecc_loc_value;
       default: begin
         if (word_addr >= RegErrCount0 && word_addr < RegErrCount0 + 12'(4 * NumErrClasses)) begin
-          apb_prdata = err_count[word_addr[5:2]];
+          read_value = err_count[word_addr[5:2]];
         end else if (word_addr >= RegPerfLookups && word_addr < RegPerfLookups + 12'(4 * NumPerf)) begin
-          apb_prdata = perf_count[word_addr[4:2]];
+          read_value = perf_count[word_addr[4:2]];
         end
       end
     endcase
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_data_q <= '0;
+    end else if (setup && !apb_pwrite) begin
+      read_data_q <= read_value;
+    end
+  end
+
+  assign apb_prdata = read_data_q;
 
 endmodule

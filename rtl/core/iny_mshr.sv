@@ -51,7 +51,6 @@ module iny_mshr
   err_event_t                                  bank_err            [NumBanks];
   logic       [NumBanks-1:0]                   bank_err_grant;
   logic       [NumBanks-1:0]                   bank_free_valid;
-  logic       [NumBanks-1:0]                   bank_free_spare;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [1:0] rsp_valid;
@@ -81,7 +80,6 @@ module iny_mshr
         .own           (bank_own[b]),
         .orphaned      (bank_orphaned[b]),
         .free_valid    (bank_free_valid[b]),
-        .free_spare    (bank_free_spare[b]),
         .alloc_valid   (rt.alloc_valid[b]),
         .alloc         (rt.alloc[b]),
         .alloc_idx     (h2d_rt.alloc_idx[b]),
@@ -112,13 +110,7 @@ module iny_mshr
   end
 
   // ALLOCATION
-  // The H2D error lane holds allocation while it looks up the line of a read tracker that a
-  // dropped message named, because a reallocation would overwrite its copy of that line. The free
-  // list is a FIFO with one push per cycle, so while more than RtLineLookupWindow trackers are free,
-  // one freed during the lookup cannot be taken again before the read. Only banks with fewer free
-  // trackers are held, so a host that keeps sending illegal messages slows allocation but never
-  // stops it.
-  assign rt.free_valid         = bank_free_valid & (bank_free_spare | {NumBanks{!h2d_rt.alloc_hold}});
+  assign rt.free_valid         = bank_free_valid;
   assign h2d_rt.alloc_valid    = rt.alloc_valid;
 
   // LIVE FLAGS

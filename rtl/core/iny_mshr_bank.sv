@@ -26,7 +26,6 @@ module iny_mshr_bank
 
     // allocation
     output logic      free_valid,
-    output logic      free_spare,  // more free trackers than a line lookup window can take
     input  logic      alloc_valid,
     input  rd_alloc_t alloc,
     output rd_trk_t   alloc_idx,
@@ -267,7 +266,6 @@ module iny_mshr_bank
   );
 
   assign free_valid = free_not_empty && !init_active;
-  assign free_spare = free_count > ($clog2(NumTrk + 1))'(RtLineLookupWindow);
   assign alloc_idx  = free_idx;
 
   // FILL ENTRY HOLD

@@ -12,6 +12,9 @@ interface iny_h2d_maint_if;
   logic [NumClfTrk-1:0] clf_allocated;  // busy, GO seen or not
   line_addr_t clf_line[NumClfTrk];
 
+  // with the H2D error event, its read tracker was allocated again before the line lookup
+  logic err_line_unknown;
+
   modport h2d(
       output rsp_valid,
       output rsp_cache_flushed,
@@ -20,7 +23,8 @@ interface iny_h2d_maint_if;
       input clf_busy,
       input cache_flushed_busy,
       input clf_allocated,
-      input clf_line
+      input clf_line,
+      output err_line_unknown
   );
   modport maint(
       input rsp_valid,
@@ -30,6 +34,7 @@ interface iny_h2d_maint_if;
       output clf_busy,
       output cache_flushed_busy,
       output clf_allocated,
-      output clf_line
+      output clf_line,
+      input err_line_unknown
   );
 endinterface

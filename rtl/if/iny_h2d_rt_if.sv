@@ -26,7 +26,6 @@ interface iny_h2d_rt_if;
   logic [NumBanks-1:0] alloc_valid;
   rd_trk_t alloc_idx[NumBanks];
   line_addr_t alloc_line[NumBanks];
-  logic alloc_hold;  // no allocation while a line lookup is pending
 
   modport h2d(
       output rsp_valid,
@@ -46,8 +45,7 @@ interface iny_h2d_rt_if;
       input own,
       input alloc_valid,
       input alloc_idx,
-      input alloc_line,
-      output alloc_hold
+      input alloc_line
   );
   modport mshr(
       input rsp_valid,
@@ -67,7 +65,6 @@ interface iny_h2d_rt_if;
       output own,
       output alloc_valid,
       output alloc_idx,
-      output alloc_line,
-      input alloc_hold
+      output alloc_line
   );
 endinterface
