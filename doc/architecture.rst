@@ -95,8 +95,9 @@ Units
    * - ``iny_d2h_arb``
      - Credit counters and output stages for the two-lane D2H Req, D2H Rsp and D2H Data.
    * - ``iny_h2d_in``
-     - H2D Rsp (two lanes) and H2D Data buffers and credits, CQID demultiplexing with the write CQID table, and
-       legality checks.
+     - H2D Rsp (two lanes, ``iny_h2d_rsp``) and H2D Data (``iny_h2d_data``) buffers, credits, CQID demultiplexing
+       with the write CQID table and legality checks, and the error lane with the read-tracker line copies
+       (``iny_h2d_err``).
    * - ``iny_maint``
      - APB registers, the recovery sweep and link status, error log, interrupt and counters.
 
@@ -356,16 +357,20 @@ ones with its own line. The binding also writes the request's line into a regist
 H2D Data is accepted, so Data sent to a bound write CQID is logged with the tracker's line.
 
 Messages that ``iny_h2d_in`` drops for a busy read tracker are logged with that tracker's line as well. Each bank
-exports its allocations, and ``iny_h2d_in`` writes the line into a register file per bank. The copy is read after the
-three error queues (two Rsp lanes and Data) are merged, so one read per cycle is enough, and the event reaches the
-log two cycles later than the merge. A tracker seen busy in the check stage may retire in that cycle and be allocated
-again before the read. To avoid logging the new line, ``iny_h2d_in`` raises ``alloc_hold`` from the cycle after such
-a drop until the cycle of the read, and a bank then allocates only while it has more than ``RtLineLookupWindow`` (16)
-free trackers. The free list is a FIFO with one push per cycle and the read comes at most 15 cycles after the check,
-so a tracker freed in that time sits behind at least 16 others and cannot be taken again before the read. A host that
-keeps sending illegal messages therefore slows allocation in nearly full banks and never stops it. A port operation
-that finds no free read tracker parks until one frees or the hold ends. A busy CLFlush tracker's line is taken from ``iny_clflush`` in the check stage. CacheFlushed has no line and
-logs address 0.
+exports its allocations, and ``iny_h2d_err`` writes the line into a register file per bank. The drops of both Rsp
+lanes and Data enter one eight-entry queue, up to three a cycle in lane order, so the log sees them in the order they
+were accepted. The queue head is read once a cycle, and the line copy is read for it in the next cycle, at most 11
+cycles after the check. A tracker seen busy in the check stage may retire and be allocated again before that read.
+We do not hold allocation for it. Instead ``iny_h2d_err`` keeps a two-bit generation per read tracker in flops,
+advanced at each allocation. The check captures the generation with the drop, and at the read the line is logged
+only if it still matches and no allocation of that tracker falls in the read cycle. Otherwise the event carries
+address 0 and ``LINE_UNKNOWN``. A read tracker lives at least about six cycles, so aliasing needs four
+reallocations and at least 19 cycles, longer than the window. A busy CLFlush tracker's line is taken from
+``iny_clflush`` in the check stage. CacheFlushed has no line and logs address 0.
+
+GO_WritePull_Drop to a busy read, CLFlush or CacheFlushed tracker is dropped in the check stage with class
+ILLEGAL_DROP. Every other drop there is ILLEGAL_MESSAGE. The write trackers judge the opcode for a bound write CQID
+themselves.
 
 A tracker without a CQID is simply one whose request has not been issued. It matches lookups, a snoop cancels it
 and takes its data, and operations to its line park on it. Every tracker ages from allocation. An
@@ -496,7 +501,8 @@ Flush and CLFlush
 
 A flush-class line operation first evicts a present line (M as DirtyEvict, clean lines under the clean-victim
 policy) and parks on that write tracker. It then takes one of four CLFlush trackers in ``iny_maint``, granted to one
-bank per cycle like the write trackers, which sends CLFlush and completes the AXI write at its GO-I.
+bank per cycle, which sends CLFlush and completes the AXI write at its GO-I. ``iny_clflush`` registers the S2
+requests and grants in the cycle the operations reach S3, from its own flops only.
 
 The whole-cache flush raises ``flush_hold``. The ports stop issuing line operations and the banks stop allocating,
 replays included. Operations that need a tracker park until the hold drops, while hits that need none still

@@ -957,7 +957,9 @@ request (RdAny, RdShared, RdOwn, RdOwnNoData, CLFlush, CacheFlushed,
 DirtyEvict, CleanEvictNoData, WrInv, ItoMWr, WOWrInv, WOWrInvF) it is an
 illegal drop and logs class ILLEGAL_DROP, whatever answers the tracker has
 already received. No data is sent and the tracker keeps waiting for its legal
-answers.
+answers. A host that never sends them leaves the tracker busy like any other
+missing answer, and only a timeout (``TIMEOUT_TICK`` nonzero) or link
+recovery ends it.
 
 Every other illegal message logs class ILLEGAL_MESSAGE:
 
@@ -1162,8 +1164,10 @@ every weakly ordered burst whose AW was accepted earlier on the same port, on
 any ID, has completed (Fast_GO_WritePull and ExtCmp both in) or has failed.
 Reads are never held.
 
-- A weak write that completes with SLVERR (GO_ERR_WritePull, illegal Drop,
-  recovery abort) has failed and no longer holds the fence.
+- A weak write that completes with SLVERR (GO_ERR_WritePull, recovery
+  abort) has failed and no longer holds the fence. An illegal Drop changes
+  nothing, so the write keeps holding the fence until its legal answers or
+  its timeout.
 - A weak write that has timed out counts as outstanding until its CQID is
   freed. A write held behind it completes with SLVERR at once, on every line
   operation, without any D2H message.
@@ -1520,8 +1524,11 @@ word aligned. The port behaves as follows:
 - The address is decoded in the setup phase (``apb_psel`` high,
   ``apb_penable`` low), and the read data is registered at the end of it.
   ``apb_prdata`` comes from a flop and holds that value through the access
-  phase, so a read returns the register as it was in the setup phase. Outside
-  the access phase of a read, ``apb_prdata`` is unspecified.
+  phase, so a read returns the register as it was in the setup phase. Every
+  write takes effect by then, so a read whose setup phase directly follows a
+  write's access phase returns the written state. Outside the access phase of
+  a read, ``apb_prdata`` is unspecified.
+- The setup phase of a transfer must fall while ``rst_n`` is high.
 - ``apb_pslverr`` is always 0. A read of an unmapped address returns 0, and a
   write to an unmapped address is ignored.
 - ``apb_paddr[1:0]`` is ignored.
@@ -1632,8 +1639,8 @@ Register map
      - PERF_CTRL
      - [0]
      - W1S, 0
-     - ``CLEAR``. Writing 1 clears all six PERF counters in the next cycle.
-       Reads 0.
+     - ``CLEAR``. Writing 1 clears all six PERF counters at the end of the
+       access phase. Events of that cycle are not counted. Reads 0.
    * - 0x030
      - STATUS
      - [0]
@@ -1890,8 +1897,10 @@ Each source passes at most one event per cycle to the log, so no two
 trackers of one source meet there. The H2D input passes its events in the
 order given in `Illegal and late messages`_, so of two illegal messages it
 logs, the one accepted first, or on the lower lane in the same cycle, is
-recorded. Counts and status bits take every error that reaches the log,
-recorded or not.
+recorded. Sources reach the log after different internal delays, so for
+events of two different sources raised within 16 cycles of each other the
+one recorded is not specified. Counts and status bits take every error that
+reaches the log, recorded or not.
 
 Targets
 =======

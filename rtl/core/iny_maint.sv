@@ -584,6 +584,11 @@ module iny_maint
   logic [NumPerf-1:0][31:0] perf_count;
   logic [NumPerf-1:0][2:0] perf_step;
   logic perf_clear;
+  logic perf_clear_armed;  // the transfer in its setup phase writes PERF_CTRL.CLEAR
+
+  // The clear is decoded in the setup phase, so it lands on the write edge without a path from the
+  // APB inputs to the 192 counter flops.
+  assign perf_clear = access && perf_clear_armed;
 
   assign perf_step[0] = 3'($countones(events.lookup));
   assign perf_step[1] = 3'($countones(events.hit));
@@ -594,10 +599,10 @@ module iny_maint
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      perf_clear <= 1'b0;
+      perf_clear_armed <= 1'b0;
       perf_count <= '0;
     end else begin
-      perf_clear <= write_access && word_addr == RegPerfCtrl && apb_pstrb[0] && apb_pwdata[0];
+      perf_clear_armed <= setup && apb_pwrite && word_addr == RegPerfCtrl && apb_pstrb[0] && apb_pwdata[0];
       for (int counter = 0; counter < NumPerf; counter++) begin
         perf_count[counter] <= perf_clear ? '0 : perf_count[counter] + 32'(perf_step[counter]);
       end
