@@ -1522,12 +1522,12 @@ word aligned. The port behaves as follows:
 - ``apb_pready`` is high in every access phase, so each transfer takes the
   two cycles of a zero-wait-state APB access.
 - The address is decoded in the setup phase (``apb_psel`` high,
-  ``apb_penable`` low), and the read data is registered at the end of it.
-  ``apb_prdata`` comes from a flop and holds that value through the access
-  phase, so a read returns the register as it was in the setup phase. Every
-  write takes effect by then, so a read whose setup phase directly follows a
-  write's access phase returns the written state. Outside the access phase of
-  a read, ``apb_prdata`` is unspecified.
+  ``apb_penable`` low). The read data is formed from the values the registers
+  take at the end of the setup phase and is registered there, so
+  ``apb_prdata`` comes from a flop and is valid for the whole access phase. A
+  read returns the register as it is in its access phase, including every
+  write and every event up to the setup edge. Outside the access phase of a
+  read, ``apb_prdata`` is unspecified.
 - The setup phase of a transfer must fall while ``rst_n`` is high.
 - ``apb_pslverr`` is always 0. A read of an unmapped address returns 0, and a
   write to an unmapped address is ignored.
@@ -1639,8 +1639,8 @@ Register map
      - PERF_CTRL
      - [0]
      - W1S, 0
-     - ``CLEAR``. Writing 1 clears all six PERF counters at the end of the
-       access phase. Events of that cycle are not counted. Reads 0.
+     - ``CLEAR``. Writing 1 clears all six PERF counters in the next cycle.
+       Reads 0.
    * - 0x030
      - STATUS
      - [0]

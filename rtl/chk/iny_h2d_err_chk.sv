@@ -89,7 +89,7 @@ module iny_h2d_err_chk
     if (!rst_n) begin
       queue.delete();
     end else begin
-      if (pop && (queue.size() != 0)) void'(queue.pop_front());
+      if (pop && (queue.size() != 0)) picked <= queue.pop_front();
       for (int src = 0; src < 3; src++) begin
         if (in_push[src]) begin
           queue.push_back('{
@@ -106,10 +106,6 @@ module iny_h2d_err_chk
 
   a_pop_queued :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (queue.size() != 0));
-
-  always_ff @(posedge clk) begin
-    if (pop && (queue.size() != 0)) picked <= queue[0];
-  end
 
   always_comb begin
     picked_realloc = picked.named &&

@@ -21,6 +21,8 @@ module iny_h2d_rsp_chk
     input h2d_rsp_t                  apply_rsp            [2],
     input logic     [           1:0] apply_forward,
     input logic     [           1:0] rsp_drop,
+    input err_class_e                apply_class          [2],
+    input logic     [           1:0] apply_rd_named,
     input logic     [RspCreditW-1:0] credit_pending,
 
     // write CQID table
@@ -106,6 +108,20 @@ module iny_h2d_rsp_chk
 
     a_apply_accepted :
     assert property (@(posedge clk) disable iff (!rst_n) (apply_forward[lane] || rsp_drop[lane]) |-> apply_valid[lane]);
+
+    // Only GO_WritePull_Drop is an illegal drop, and it always is on a busy read tracker.
+    a_drop_class_opcode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_drop[lane] && (apply_class[lane] == ERR_ILLEGAL_DROP) |-> apply_rsp[lane].opcode == H2D_GO_WRITE_PULL_DROP);
+
+    a_drop_class_other :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_drop[lane] && (apply_class[lane] != ERR_ILLEGAL_DROP) |-> apply_class[lane] == ERR_PROTOCOL);
+
+    a_drop_class_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_drop[lane] && apply_rd_named[lane] && (apply_rsp[lane].opcode == H2D_GO_WRITE_PULL_DROP) |->
+        apply_class[lane] == ERR_ILLEGAL_DROP);
   end
 
   // WRITE CQID TABLE
@@ -165,6 +181,8 @@ bind iny_h2d_rsp iny_h2d_rsp_chk #(
     .apply_rsp            (apply_rsp),
     .apply_forward        (apply_forward),
     .rsp_drop             (rsp_drop),
+    .apply_class          (apply_class),
+    .apply_rd_named       (apply_rd_named),
     .credit_pending       (credit_pending),
     .wr_bound             (wr_bound),
     .wr_entry             (wr_entry),

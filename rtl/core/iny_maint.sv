@@ -163,16 +163,16 @@ module iny_maint
   // The bank that applies the injection clears ARM, and that clear wins over a write in the same
   // cycle because the write found the bit already set.
   logic ecc_arm_write;
+  logic ecc_arm_next;
 
   assign ecc_arm_write = write_access && (word_addr == RegEccInjectCtrl) && apb_pstrb[0] && apb_pwdata[0];
+  assign ecc_arm_next  = (events.ecc_injected != '0) ? 1'b0 : (ecc_arm_write || ecc_arm);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ecc_arm <= 1'b0;
-    end else if (events.ecc_injected != '0) begin
-      ecc_arm <= 1'b0;
-    end else if (ecc_arm_write) begin
-      ecc_arm <= 1'b1;
+    end else begin
+      ecc_arm <= ecc_arm_next;
     end
   end
 
@@ -208,8 +208,8 @@ module iny_maint
 
   // RECOVERY AND LINK
   recover_state_e recover_state;
+  recover_state_e recover_state_next;
   logic link_up_q;  // previous sample for the edge, starts high
-  logic link_up_pin;  // STATUS.LINK_UP
   logic link_edge_seen;
   logic link_down;
   logic [NumBanks-1:0][SweepW-1:0] sweep_set;
@@ -251,13 +251,11 @@ module iny_maint
       recover_state <= RECOVER_SWEEP;
       // A rising edge needs link_up sampled low after reset, so a link held high through reset is not one.
       link_up_q <= 1'b1;
-      link_up_pin <= 1'b0;
       link_edge_seen <= 1'b0;
       link_down <= 1'b0;
       sweep_set <= '0;
     end else begin
       link_up_q   <= link_up;
-      link_up_pin <= link_up;
       link_down   <= (recover_state == RECOVER_ACTIVE) && !link_up;
 
       for (int bank = 0; bank < NumBanks; bank++) begin
@@ -266,27 +264,39 @@ module iny_maint
         end
       end
 
+      recover_state <= recover_state_next;
       unique case (recover_state)
         RECOVER_SWEEP: begin
           if (link_up && !link_up_q) link_edge_seen <= 1'b1;
-          if (recover_done) begin
-            recover_state <= (link_edge_seen || (link_up && !link_up_q)) ? RECOVER_ACTIVE : RECOVER_WAIT_LINK;
-          end
-        end
-        RECOVER_WAIT_LINK: begin
-          if (link_up && !link_up_q) recover_state <= RECOVER_ACTIVE;
         end
         RECOVER_ACTIVE: begin
           // Link-down restarts the sweep and waits for the next rising edge.
           if (!link_up) begin
-            recover_state <= RECOVER_SWEEP;
             link_edge_seen <= 1'b0;
             sweep_set <= '0;
           end
         end
-        default: recover_state <= RECOVER_SWEEP;
+        default: ;
       endcase
     end
+  end
+
+  always_comb begin
+    recover_state_next = recover_state;
+    unique case (recover_state)
+      RECOVER_SWEEP: begin
+        if (recover_done) begin
+          recover_state_next = (link_edge_seen || (link_up && !link_up_q)) ? RECOVER_ACTIVE : RECOVER_WAIT_LINK;
+        end
+      end
+      RECOVER_WAIT_LINK: begin
+        if (link_up && !link_up_q) recover_state_next = RECOVER_ACTIVE;
+      end
+      RECOVER_ACTIVE: begin
+        if (!link_up) recover_state_next = RECOVER_SWEEP;
+      end
+      default: recover_state_next = RECOVER_SWEEP;
+    endcase
   end
 
   assign csr.ports_open  = (recover_state != RECOVER_SWEEP);
@@ -362,8 +372,7 @@ module iny_maint
   // WHOLE-CACHE FLUSH
   logic flush_start;
   logic flush_busy;
-  logic flush_done;
-  logic flush_error;
+  logic [2:0] flush_status_next;
   logic flush_error_event;
   logic flush_hold;
   logic cache_flushed_start;
@@ -394,8 +403,7 @@ module iny_maint
       .cache_flushed_timeout(cache_flushed_timeout),
       .hold                 (flush_hold),
       .busy                 (flush_busy),
-      .done                 (flush_done),
-      .error                (flush_error),
+      .status_next          (flush_status_next),
       .error_event          (flush_error_event)
   );
 
@@ -530,6 +538,51 @@ module iny_maint
 
   assign err_write = write_access && (apb_pstrb != '0);
 
+  logic first_valid_next;
+  logic first_is_uqid_next;
+  logic first_unknown_next;
+  err_event_t first_error_next;
+  logic [NumErrClasses-1:0][31:0] err_count_next;
+  logic [NumErrClasses-1:0] irq_status_next;
+
+  always_comb begin
+    first_valid_next   = first_valid;
+    first_is_uqid_next = first_is_uqid;
+    first_unknown_next = first_unknown;
+    first_error_next   = first_error;
+    // A write that clears VALID clears the record too. An error in that cycle loads it, because
+    // the event wins.
+    if (write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31]) begin
+      first_valid_next   = first_pick_valid;
+      first_is_uqid_next = first_pick_valid && first_pick_is_uqid;
+      first_unknown_next = first_pick_valid && first_pick_unknown;
+      first_error_next   = first_pick_valid ? first_pick : '0;
+    end else if (!first_valid && first_pick_valid) begin
+      first_valid_next   = 1'b1;
+      first_is_uqid_next = first_pick_is_uqid;
+      first_unknown_next = first_pick_unknown;
+      first_error_next   = first_pick;
+    end
+
+    for (int class_index = 0; class_index < NumErrClasses; class_index++) begin
+      // Events in the cycle of a clearing write are counted from zero, so none is lost.
+      err_count_next[class_index] = err_count[class_index];
+      if (err_write && word_addr == RegErrCount0 + 12'(4 * class_index)) begin
+        err_count_next[class_index] = 32'(class_events[class_index]);
+      end else if (class_events[class_index] != '0) begin
+        err_count_next[class_index] = (err_count[class_index] > ~32'(class_events[class_index])) ?
+            '1 : err_count[class_index] + 32'(class_events[class_index]);
+      end
+    end
+
+    // An event in the same cycle as a clearing write keeps its bit set.
+    if (write_access && word_addr == RegIrqStatus) begin
+      irq_status_next = (irq_status & ~NumErrClasses'(apb_pwdata & byte_mask)) | class_hit;
+    end else begin
+      irq_status_next = irq_status | class_hit;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_valid <= 1'b0;
@@ -539,36 +592,12 @@ module iny_maint
       err_count <= '0;
       irq_status <= '0;
     end else begin
-      // A write that clears VALID clears the record too. An error in that cycle loads it, because
-      // the event wins.
-      if (write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31]) begin
-        first_valid   <= first_pick_valid;
-        first_is_uqid <= first_pick_valid && first_pick_is_uqid;
-        first_unknown <= first_pick_valid && first_pick_unknown;
-        first_error   <= first_pick_valid ? first_pick : '0;
-      end else if (!first_valid && first_pick_valid) begin
-        first_valid   <= 1'b1;
-        first_is_uqid <= first_pick_is_uqid;
-        first_unknown <= first_pick_unknown;
-        first_error   <= first_pick;
-      end
-
-      for (int class_index = 0; class_index < NumErrClasses; class_index++) begin
-        // Events in the cycle of a clearing write are counted from zero, so none is lost.
-        if (err_write && word_addr == RegErrCount0 + 12'(4 * class_index)) begin
-          err_count[class_index] <= 32'(class_events[class_index]);
-        end else if (class_events[class_index] != '0) begin
-          err_count[class_index] <= (err_count[class_index] > ~32'(class_events[class_index])) ?
-              '1 : err_count[class_index] + 32'(class_events[class_index]);
-        end
-      end
-
-      // An event in the same cycle as a clearing write keeps its bit set.
-      if (write_access && word_addr == RegIrqStatus) begin
-        irq_status <= (irq_status & ~NumErrClasses'(apb_pwdata & byte_mask)) | class_hit;
-      end else begin
-        irq_status <= irq_status | class_hit;
-      end
+      first_valid <= first_valid_next;
+      first_is_uqid <= first_is_uqid_next;
+      first_unknown <= first_unknown_next;
+      first_error <= first_error_next;
+      err_count <= err_count_next;
+      irq_status <= irq_status_next;
     end
   end
 
@@ -583,12 +612,8 @@ module iny_maint
   // PERFORMANCE COUNTERS
   logic [NumPerf-1:0][31:0] perf_count;
   logic [NumPerf-1:0][2:0] perf_step;
+  logic [NumPerf-1:0][31:0] perf_count_next;
   logic perf_clear;
-  logic perf_clear_armed;  // the transfer in its setup phase writes PERF_CTRL.CLEAR
-
-  // The clear is decoded in the setup phase, so it lands on the write edge without a path from the
-  // APB inputs to the 192 counter flops.
-  assign perf_clear = access && perf_clear_armed;
 
   assign perf_step[0] = 3'($countones(events.lookup));
   assign perf_step[1] = 3'($countones(events.hit));
@@ -597,21 +622,26 @@ module iny_maint
   assign perf_step[4] = 3'($countones(events.eviction));
   assign perf_step[5] = 3'(events.pull);
 
+  always_comb begin
+    for (int counter = 0; counter < NumPerf; counter++) begin
+      perf_count_next[counter] = perf_clear ? '0 : perf_count[counter] + 32'(perf_step[counter]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      perf_clear_armed <= 1'b0;
+      perf_clear <= 1'b0;
       perf_count <= '0;
     end else begin
-      perf_clear_armed <= setup && apb_pwrite && word_addr == RegPerfCtrl && apb_pstrb[0] && apb_pwdata[0];
-      for (int counter = 0; counter < NumPerf; counter++) begin
-        perf_count[counter] <= perf_clear ? '0 : perf_count[counter] + 32'(perf_step[counter]);
-      end
+      perf_clear <= write_access && word_addr == RegPerfCtrl && apb_pstrb[0] && apb_pwdata[0];
+      perf_count <= perf_count_next;
     end
   end
 
   // READ DATA
   // Decoded in the setup phase and held in a flop through the access phase, so no path runs from
-  // apb_paddr to apb_prdata.
+  // apb_paddr to apb_prdata. The value is taken from what the registers hold after the setup edge,
+  // so a read returns the state of its access phase.
   logic [31:0] read_value;
   logic [31:0] read_data_q;
 
@@ -625,26 +655,37 @@ module iny_maint
       RegOrderedId0, RegOrderedId0 + 12'h4, RegOrderedId0 + 12'h8, RegOrderedId0 + 12'hC: begin
         read_value = {16'd0, ordered_id[word_addr[3:2]]};
       end
-      RegFlushStatus: read_value = {29'd0, flush_error, flush_done, flush_busy};
-      RegStatus: read_value = {29'd0, link_up_pin, csr.link_active, !csr.ports_open};
-      RegOrphanCount: read_value = 32'(orphan_count);
-      RegErrFirstClass: begin
+      RegFlushStatus: read_value = {29'd0, flush_status_next};
+      RegStatus: begin
         read_value = {
-          first_valid, 3'd0, first_error.tag, 6'd0, first_unknown, first_is_uqid, 4'd0, 4'(first_error.err_class)
+          29'd0, link_up, recover_state_next == RECOVER_ACTIVE, recover_state_next == RECOVER_SWEEP
         };
       end
-      RegErrFirstAddrLo: read_value = {first_error.line[25:0], 6'd0};
-      RegErrFirstAddrHi: read_value = {12'd0, first_error.line[LineAddrW-1:26]};
-      RegIrqStatus: read_value = 32'(irq_status);
+      RegOrphanCount: read_value = 32'(orphan_sum);
+      RegErrFirstClass: begin
+        read_value = {
+          first_valid_next,
+          3'd0,
+          first_error_next.tag,
+          6'd0,
+          first_unknown_next,
+          first_is_uqid_next,
+          4'd0,
+          4'(first_error_next.err_class)
+        };
+      end
+      RegErrFirstAddrLo: read_value = {first_error_next.line[25:0], 6'd0};
+      RegErrFirstAddrHi: read_value = {12'd0, first_error_next.line[LineAddrW-1:26]};
+      RegIrqStatus: read_value = 32'(irq_status_next);
       RegIrqEnable: read_value = 32'(irq_enable);
-      RegEccInjectCtrl: read_value = ecc_ctrl_value;
+      RegEccInjectCtrl: read_value = {ecc_ctrl_value[31:1], ecc_arm_next};
       RegEccInjectBits: read_value = ecc_bits_value;
       RegEccInjectLoc: read_value = ecc_loc_value;
       default: begin
         if (word_addr >= RegErrCount0 && word_addr < RegErrCount0 + 12'(4 * NumErrClasses)) begin
-          read_value = err_count[word_addr[5:2]];
+          read_value = err_count_next[word_addr[5:2]];
         end else if (word_addr >= RegPerfLookups && word_addr < RegPerfLookups + 12'(4 * NumPerf)) begin
-          read_value = perf_count[word_addr[4:2]];
+          read_value = perf_count_next[word_addr[4:2]];
         end
       end
     endcase

@@ -27,9 +27,8 @@ module iny_maint_flush
     // status
     output logic hold,
     output logic busy,
-    output logic done,
-    output logic error,
-    output logic error_event
+    output logic error_event,
+    output logic [2:0] status_next  // FLUSH_STATUS after this edge
 );
 
   localparam int unsigned CursorW = SetW + 1;
@@ -45,6 +44,8 @@ module iny_maint_flush
 
   flush_state_e state;
   logic [1:0] settle;
+  logic done;
+  logic error;
   logic settled;
   logic all_idle;
   logic [NumBanks-1:0] swept;
@@ -100,6 +101,62 @@ module iny_maint_flush
   assign fail = orphan_present || cache_flushed_timeout;
   assign cache_flushed_start = (state == FLUSH_EVICTS) && settled && all_idle && link_active && !fail;
 
+  // The next state is visible to the register read, which samples in the APB setup phase.
+  flush_state_e state_next;
+  logic [1:0] settle_next;
+  logic done_next;
+  logic error_next;
+  logic error_event_next;
+
+  always_comb begin
+    state_next = state;
+    settle_next = settled ? settle : settle + 1'b1;
+    done_next = done;
+    error_next = error;
+    error_event_next = 1'b0;
+
+    if (state == FLUSH_IDLE) begin
+      if (start && !link_active) begin
+        done_next = 1'b1;
+        error_next = 1'b1;
+        error_event_next = 1'b1;
+      end else if (start) begin
+        state_next  = FLUSH_DRAIN;
+        settle_next = '0;
+        done_next   = 1'b0;
+        error_next  = 1'b0;
+      end
+    end else if (!link_active || fail) begin
+      // On link-down or an orphan nothing more is sent and AXI traffic is released at once.
+      state_next = FLUSH_IDLE;
+      done_next = 1'b1;
+      error_next = 1'b1;
+      error_event_next = 1'b1;
+    end else begin
+      unique case (state)
+        FLUSH_DRAIN: begin
+          if (settled && all_idle) state_next = FLUSH_SWEEP;
+        end
+        FLUSH_SWEEP: begin
+          if (swept == '1) begin
+            state_next  = FLUSH_EVICTS;
+            settle_next = '0;
+          end
+        end
+        FLUSH_EVICTS: begin
+          if (cache_flushed_start) state_next = FLUSH_GO;
+        end
+        FLUSH_GO: begin
+          if (cache_flushed_done) begin
+            state_next = FLUSH_IDLE;
+            done_next  = 1'b1;
+          end
+        end
+        default: state_next = FLUSH_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= FLUSH_IDLE;
@@ -108,51 +165,15 @@ module iny_maint_flush
       error <= 1'b0;
       error_event <= 1'b0;
     end else begin
-      error_event <= 1'b0;
-      if (!settled) settle <= settle + 1'b1;
-
-      if (state == FLUSH_IDLE) begin
-        if (start && !link_active) begin
-          done <= 1'b1;
-          error <= 1'b1;
-          error_event <= 1'b1;
-        end else if (start) begin
-          state  <= FLUSH_DRAIN;
-          settle <= '0;
-          done   <= 1'b0;
-          error  <= 1'b0;
-        end
-      end else if (!link_active || fail) begin
-        // On link-down or an orphan nothing more is sent and AXI traffic is released at once.
-        state <= FLUSH_IDLE;
-        done <= 1'b1;
-        error <= 1'b1;
-        error_event <= 1'b1;
-      end else begin
-        unique case (state)
-          FLUSH_DRAIN: begin
-            if (settled && all_idle) state <= FLUSH_SWEEP;
-          end
-          FLUSH_SWEEP: begin
-            if (swept == '1) begin
-              state  <= FLUSH_EVICTS;
-              settle <= '0;
-            end
-          end
-          FLUSH_EVICTS: begin
-            if (cache_flushed_start) state <= FLUSH_GO;
-          end
-          FLUSH_GO: begin
-            if (cache_flushed_done) begin
-              state <= FLUSH_IDLE;
-              done  <= 1'b1;
-            end
-          end
-          default: state <= FLUSH_IDLE;
-        endcase
-      end
+      state <= state_next;
+      settle <= settle_next;
+      done <= done_next;
+      error <= error_next;
+      error_event <= error_event_next;
     end
   end
+
+  assign status_next = {error_next, done_next, state_next != FLUSH_IDLE};
 
   assign busy = (state != FLUSH_IDLE);
   assign hold = busy;
