@@ -359,7 +359,7 @@ H2D Data is accepted, so Data sent to a bound write CQID is logged with the trac
 Messages that ``iny_h2d_in`` drops for a busy read tracker are logged with that tracker's line as well. Each bank
 exports its allocations, and ``iny_h2d_err`` writes the line into a register file per bank. The drops of both Rsp
 lanes and Data enter one eight-entry queue, up to three a cycle in lane order, so the log sees them in the order they
-were accepted. The queue head is read once a cycle, and the line copy is read for it in the next cycle, at most 11
+were accepted. The queue head is read once a cycle, and the line copy is read for it in the next cycle, at most ten
 cycles after the check. A tracker seen busy in the check stage may retire and be allocated again before that read.
 We do not hold allocation for it. Instead ``iny_h2d_err`` keeps a two-bit generation per read tracker in flops,
 advanced at each allocation. The check captures the generation with the drop, and at the read the line is logged

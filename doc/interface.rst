@@ -957,9 +957,8 @@ request (RdAny, RdShared, RdOwn, RdOwnNoData, CLFlush, CacheFlushed,
 DirtyEvict, CleanEvictNoData, WrInv, ItoMWr, WOWrInv, WOWrInvF) it is an
 illegal drop and logs class ILLEGAL_DROP, whatever answers the tracker has
 already received. No data is sent and the tracker keeps waiting for its legal
-answers. A host that never sends them leaves the tracker busy like any other
-missing answer, and only a timeout (``TIMEOUT_TICK`` nonzero) or link
-recovery ends it.
+answers. With ``TIMEOUT_TICK`` at 0 such a tracker waits until a legal
+answer, a link-down or a reset, and so does every operation parked on it.
 
 Every other illegal message logs class ILLEGAL_MESSAGE:
 
@@ -980,9 +979,10 @@ tracker, an unbound write CQID, a CQID above 324 and CacheFlushed give
 address 0. The line of a read tracker is looked up after the check, at most
 16 cycles after the message is accepted. If the tracker has been allocated
 again between the check and the lookup, the event is logged with address 0
-and ``LINE_UNKNOWN`` set in ``ERR_FIRST_CLASS``. A tracker that is not
-allocated again within 16 cycles of the message is always logged with its
-line. Allocation is never held back for the lookup.
+and ``LINE_UNKNOWN`` set in ``ERR_FIRST_CLASS``. So a tracker allocated again
+within 16 cycles after the message may log either its line or
+``LINE_UNKNOWN``, and one that is not is always logged with its line.
+Allocation is never held back for the lookup.
 
 The H2D input logs its events in the order the messages were accepted, and
 messages accepted in one cycle in the order H2D Rsp lane 0, H2D Rsp lane 1,
@@ -1520,7 +1520,10 @@ addresses on the 12-bit ``apb_paddr``, and every register is 32 bits wide and
 word aligned. The port behaves as follows:
 
 - ``apb_pready`` is high in every access phase, so each transfer takes the
-  two cycles of a zero-wait-state APB access.
+  two cycles of a zero-wait-state APB access. The one exception is a
+  transfer whose setup phase fell while ``rst_n`` was low. Its first access
+  phase with ``rst_n`` high has ``apb_pready`` low, and it completes in the
+  next cycle.
 - The address is decoded in the setup phase (``apb_psel`` high,
   ``apb_penable`` low). The read data is formed from the values the registers
   take at the end of the setup phase and is registered there, so
@@ -1528,7 +1531,6 @@ word aligned. The port behaves as follows:
   read returns the register as it is in its access phase, including every
   write and every event up to the setup edge. Outside the access phase of a
   read, ``apb_prdata`` is unspecified.
-- The setup phase of a transfer must fall while ``rst_n`` is high.
 - ``apb_pslverr`` is always 0. A read of an unmapped address returns 0, and a
   write to an unmapped address is ignored.
 - ``apb_paddr[1:0]`` is ignored.
@@ -1897,10 +1899,14 @@ Each source passes at most one event per cycle to the log, so no two
 trackers of one source meet there. The H2D input passes its events in the
 order given in `Illegal and late messages`_, so of two illegal messages it
 logs, the one accepted first, or on the lower lane in the same cycle, is
-recorded. Sources reach the log after different internal delays, so for
-events of two different sources raised within 16 cycles of each other the
-one recorded is not specified. Counts and status bits take every error that
-reaches the log, recorded or not.
+recorded. Events of different sources reach the log after internal delays
+that differ, so for two events of different sources whose causes (message
+accepted, tick, data read) lie within 32 cycles of each other, which one is
+recorded is not specified. Causes further apart are recorded in order, with
+one exception: the TIMEOUT of a read tracker is logged when its timeout
+install enters the bank, which can wait behind other operations of the
+bank. Counts and status bits take every error that reaches the log,
+recorded or not.
 
 Targets
 =======

@@ -76,7 +76,13 @@ module iny_maint_chk
   end
 
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready == (apb_psel && apb_penable));
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+
+  a_no_wait_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> apb_pready || !apb_psel);
+
+  a_one_wait_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && !apb_pready |=> apb_pready);
 
   a_no_slverr :
   assert property (@(posedge clk) disable iff (!rst_n) !apb_pslverr);

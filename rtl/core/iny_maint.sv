@@ -70,13 +70,27 @@ module iny_maint
   // APB ACCESS
   logic access;
   logic setup;
+  logic sample;  // read data is loaded at the end of this cycle
+  logic sampled_q;  // the access phase has its read data
   logic write_access;
   logic [11:0] word_addr;
   logic [31:0] byte_mask;
 
-  assign access = apb_psel && apb_penable && rst_n;
+  // An access phase whose setup phase fell in reset has no read data yet, so it takes one wait
+  // state and samples then. Every other access phase completes at once.
   assign setup = apb_psel && !apb_penable;
+  assign sample = setup || (apb_psel && apb_penable && !sampled_q);
+  assign access = apb_psel && apb_penable && rst_n && sampled_q;
   assign write_access = access && apb_pwrite;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sampled_q <= 1'b0;
+    end else begin
+      sampled_q <= sample;
+    end
+  end
+
   assign word_addr = {apb_paddr[11:2], 2'b00};
   assign apb_pready = access;
   assign apb_pslverr = 1'b0;
@@ -694,7 +708,7 @@ module iny_maint
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_data_q <= '0;
-    end else if (setup && !apb_pwrite) begin
+    end else if (sample && !apb_pwrite) begin
       read_data_q <= read_value;
     end
   end
