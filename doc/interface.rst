@@ -987,8 +987,8 @@ Allocation is never held back for the lookup.
 The H2D input logs its events in the order the messages were accepted, and
 messages accepted in one cycle in the order H2D Rsp lane 0, H2D Rsp lane 1,
 H2D Data. It holds eight events, and an illegal message that finds it full is
-neither logged nor counted. Messages for a bound write CQID are judged by
-the write tracker and logged by the write trackers, not by the H2D input.
+neither logged nor counted. Messages for a bound write CQID are judged and
+logged by the write trackers, not by the H2D input.
 
 An H2D Req whose opcode is not SnpData, SnpInv or SnpCur is dropped without
 a response and logged with its UQID. Its credit is returned.
