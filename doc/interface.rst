@@ -1896,7 +1896,9 @@ recorded. The sources, from lowest to highest, are:
 8. the recovery sweep of banks 0 to 3.
 
 Each source passes at most one event per cycle to the log, so no two
-trackers of one source meet there. The H2D input passes its events in the
+trackers of one source meet there. The order in which one source passes
+several events, such as read trackers of different banks that time out on
+one tick, is not specified. The H2D input passes its events in the
 order given in `Illegal and late messages`_, so of two illegal messages it
 logs, the one accepted first, or on the lower lane in the same cycle, is
 recorded. Events of different sources reach the log after internal delays
