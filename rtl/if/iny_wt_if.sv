@@ -18,13 +18,27 @@ interface iny_wt_if;
   logic [NumWrTrk-1:0] data_left;
   logic [NumWrTrk-1:0] orphaned;  // timed out, busy until its late message
 
-  // one allocation per cycle across banks: request in S2, grant used in S3
-  logic [NumBanks-1:0] alloc_req;
-  logic [NumBanks-1:0] alloc_req_weak;
-  logic [NumBanks-1:0] alloc_gnt;
-  wr_trk_t alloc_idx;
+  // entries allocated ahead: a write entry that S0 claims and a victim entry that S3 takes, per bank
+  logic [NumBanks-1:0] held_write_valid;  // unclaimed write entry in the bank register
+  logic [NumBanks-1:0] held_victim_valid;  // victim entry in the bank register
+  logic [NumBanks-1:0] refill_write;  // load refill_idx into the write register
+  logic [NumBanks-1:0] refill_victim;  // load refill_idx into the victim register
+  wr_trk_t refill_idx[NumBanks];
+  logic held_drop;  // link abort: registers and weak slots are cleared, entries go back free
+
+  // S3 takes a held entry (allocation), or gives a claimed entry back unused
   logic [NumBanks-1:0] alloc_valid;
+  wr_trk_t alloc_idx[NumBanks];
   wr_alloc_t alloc[NumBanks];
+  logic [NumBanks-1:0] return_valid;
+  wr_trk_t return_idx[NumBanks];
+
+  // weak slots: granted while a weak write waits at a port queue head of the bank
+  logic [NumBanks-1:0] weak_want;
+  logic [NumBanks-1:0] weak_slot_valid;  // unclaimed slot in the bank register
+  logic [NumBanks-1:0] weak_grant;
+  logic weak_recall;  // WEAK_WRITE_CAP written: unclaimed slots go back
+  logic [NumBanks-1:0] weak_return;  // an unclaimed or unused claimed slot goes back
 
   // snoop decision in S3 on a matched tracker
   logic [NumBanks-1:0] snoop_valid;  // holds request issue and pull commit this cycle
@@ -46,12 +60,22 @@ interface iny_wt_if;
       input pull_committed,
       input data_left,
       input orphaned,
-      output alloc_req,
-      output alloc_req_weak,
-      input alloc_gnt,
-      input alloc_idx,
+      output held_write_valid,
+      output held_victim_valid,
+      input refill_write,
+      input refill_victim,
+      input refill_idx,
+      input held_drop,
       output alloc_valid,
+      output alloc_idx,
       output alloc,
+      output return_valid,
+      output return_idx,
+      output weak_want,
+      output weak_slot_valid,
+      input weak_grant,
+      input weak_recall,
+      output weak_return,
       output snoop_valid,
       output snoop_idx,
       output snoop_cancel,
@@ -71,12 +95,22 @@ interface iny_wt_if;
       output pull_committed,
       output data_left,
       output orphaned,
-      input alloc_req,
-      input alloc_req_weak,
-      output alloc_gnt,
-      output alloc_idx,
+      input held_write_valid,
+      input held_victim_valid,
+      output refill_write,
+      output refill_victim,
+      output refill_idx,
+      output held_drop,
       input alloc_valid,
+      input alloc_idx,
       input alloc,
+      input return_valid,
+      input return_idx,
+      input weak_want,
+      input weak_slot_valid,
+      output weak_grant,
+      output weak_recall,
+      input weak_return,
       input snoop_valid,
       input snoop_idx,
       input snoop_cancel,
