@@ -5,11 +5,11 @@ cover
 
 [options]
 bogus: mode bmc
-bogus: depth 12
+bogus: depth 14
 wr_cqid: mode bmc
-wr_cqid: depth 12
+wr_cqid: depth 14
 cover: mode cover
-cover: depth 12
+cover: depth 14
 
 [engines]
 bogus: smtbmc bitwuzla

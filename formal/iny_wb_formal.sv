@@ -6,13 +6,17 @@ module iny_wb_formal
     input logic rst_n,
 
     // bank lanes
-    input logic      [NumBanks-1:0] alloc_req,
-    input logic      [NumBanks-1:0] alloc_req_weak,
-    input logic      [NumBanks-1:0] alloc_valid,
-    input wr_alloc_t                alloc,
-    input logic      [NumBanks-1:0] snoop_valid,
-    input wr_trk_t                  snoop_idx     [NumBanks],
-    input uqid_t                    snoop_uqid    [NumBanks],
+    input logic [NumBanks-1:0] claim,  // S0 issues a write with the write register
+    input logic [NumBanks-1:0] claim_weak,  // and with the weak slot
+    input logic [NumBanks-1:0] take_claim,  // S3 allocates the claimed entry
+    input logic [NumBanks-1:0] return_claim,  // S3 gives the claimed entry back
+    input logic [NumBanks-1:0] take_victim,  // S3 allocates the victim register
+    input logic [NumBanks-1:0] want_weak,
+    input logic [NumBanks-1:0] return_slot,  // the unclaimed slot goes back
+    input wr_alloc_t alloc[NumBanks],
+    input logic [NumBanks-1:0] snoop_valid,
+    input wr_trk_t snoop_idx[NumBanks],
+    input uqid_t snoop_uqid[NumBanks],
 
     // data bank
     input logic    buf_valid,
@@ -62,21 +66,92 @@ module iny_wb_formal
       .weak_orphaned(weak_orphaned)
   );
 
+  // BANK REGISTERS
+  // Each bank holds a write and a victim register, one weak slot and one claimed write between S0
+  // and S3.
+  logic    [NumBanks-1:0] write_valid;
+  wr_trk_t                write_idx    [NumBanks];
+  logic    [NumBanks-1:0] victim_valid;
+  wr_trk_t                victim_idx   [NumBanks];
+  logic    [NumBanks-1:0] slot_valid;
+  logic    [NumBanks-1:0] want_q;
+  logic    [NumBanks-1:0] claim_valid;
+  logic    [NumBanks-1:0] claim_slot;
+  wr_trk_t                claim_idx    [NumBanks];
+  logic    [NumBanks-1:0] claim_fire;
+  logic    [NumBanks-1:0] alloc_claim;
+  logic    [NumBanks-1:0] alloc_victim;
+  logic    [NumBanks-1:0] give_back;
+  logic    [NumBanks-1:0] slot_back;
+  logic    [NumBanks-1:0] alloc_valid;
+  wr_trk_t                alloc_idx    [NumBanks];
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      claim_fire[b] = claim[b] && write_valid[b] && !claim_valid[b] && (!claim_weak[b] || slot_valid[b]);
+      alloc_claim[b] = take_claim[b] && claim_valid[b];
+      alloc_victim[b] = take_victim[b] && victim_valid[b] && !alloc_claim[b];
+      give_back[b] = return_claim[b] && claim_valid[b] && !alloc_claim[b];
+      slot_back[b] = return_slot[b] && slot_valid[b] && !claim_fire[b] && !(give_back[b] && claim_slot[b]);
+      alloc_valid[b] = alloc_claim[b] || alloc_victim[b];
+      alloc_idx[b] = alloc_claim[b] ? claim_idx[b] : victim_idx[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid  <= '0;
+      victim_valid <= '0;
+      slot_valid   <= '0;
+      want_q       <= '0;
+      claim_valid  <= '0;
+    end else begin
+      want_q <= want_weak;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (claim_fire[b]) write_valid[b] <= 1'b0;
+        if (alloc_victim[b]) victim_valid[b] <= 1'b0;
+        if (alloc_claim[b] || give_back[b]) claim_valid[b] <= 1'b0;
+        if ((claim_fire[b] && claim_weak[b]) || slot_back[b]) slot_valid[b] <= 1'b0;
+        if (claim_fire[b]) claim_valid[b] <= 1'b1;
+        if (wt.refill_write[b]) write_valid[b] <= 1'b1;
+        if (wt.refill_victim[b]) victim_valid[b] <= 1'b1;
+        if (wt.weak_grant[b]) slot_valid[b] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (claim_fire[b]) begin
+        claim_idx[b]  <= write_idx[b];
+        claim_slot[b] <= claim_weak[b];
+      end
+      if (wt.refill_write[b]) write_idx[b] <= wt.refill_idx[b];
+      if (wt.refill_victim[b]) victim_idx[b] <= wt.refill_idx[b];
+    end
+  end
+
   // DRIVE THE INPUTS
   always_comb begin
     wt.lookup_valid = '0;
     for (int b = 0; b < NumBanks; b++) begin
       wt.lookup_line[b] = '0;
-      wt.alloc[b] = alloc;
+      wt.alloc[b] = alloc[b];
+      wt.alloc_idx[b] = alloc_idx[b];
+      wt.return_idx[b] = claim_idx[b];
       wt.snoop_idx[b] = snoop_idx[b];
       wt.snoop_uqid[b] = snoop_uqid[b];
       wt.snoop_cancel[b] = wt.is_evict[snoop_idx[b]] && !wt.req_issued[snoop_idx[b]];
       wt.snoop_take_data[b] = wt.is_dirty[snoop_idx[b]] && (wt.snoop_cancel[b] ||
           (!wt.pull_committed[snoop_idx[b]] && !wt.data_left[snoop_idx[b]]));
     end
-    wt.alloc_req = alloc_req;
-    wt.alloc_req_weak = alloc_req_weak;
+    wt.held_write_valid = write_valid;
+    wt.held_victim_valid = victim_valid;
     wt.alloc_valid = alloc_valid;
+    wt.return_valid = give_back;
+    wt.weak_want = want_q;
+    wt.weak_slot_valid = slot_valid;
+    wt.weak_return = slot_back | (give_back & claim_slot);
     wt.snoop_valid = snoop_valid;
   end
 
@@ -123,24 +198,28 @@ module iny_wb_formal
   end
 
   // OBSERVED EVENTS
-  logic                 started = 1'b0;  // proof start only, the unit itself is reset
-  logic                 live;
-  logic                 alloc_any;
-  wr_trk_t              alloc_idx;
-  logic                 req_fire;
-  logic                 req_in_range;
-  wr_cqid_t             req_cqid;
-  logic                 data_fire;
-  logic                 data_is_pull;
-  logic     [SlotW-1:0] data_slot;
+  logic                    started = 1'b0;  // proof start only, the unit itself is reset
+  logic                    live;
+  logic     [NumWrTrk-1:0] alloc_hit;
+  logic                    req_fire;
+  logic                    req_in_range;
+  wr_cqid_t                req_cqid;
+  logic                    data_fire;
+  logic                    data_is_pull;
+  logic     [   SlotW-1:0] data_slot;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
   end
 
   assign live = started && rst_n;
-  assign alloc_any = (alloc_valid != '0);
-  assign alloc_idx = wt.alloc_idx;
+  always_comb begin
+    alloc_hit = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (alloc_valid[b]) alloc_hit[alloc_idx[b]] = 1'b1;
+    end
+  end
+
   assign req_fire = d2h.req_valid[ReqSrcWb] && req_ready;
   assign req_in_range = (d2h.req[ReqSrcWb].cqid >= cqid_t'(CqidWrBase)) &&
       (d2h.req[ReqSrcWb].cqid < cqid_t'(CqidWrBase + NumWrCqid));
@@ -159,8 +238,8 @@ module iny_wb_formal
     logic ext;
   } host_step_t;
 
-  function automatic host_step_t host_step(d2h_req_op_e op, logic pulled, logic ext, h2d_rsp_op_e msg,
-                                           go_state_e go_state);
+  function automatic host_step_t host_step(d2h_req_op_e op, logic pulled, logic ext,
+                                           h2d_rsp_op_e msg, go_state_e go_state);
     host_step_t step;
     logic weak_op;
     step = '0;
@@ -185,8 +264,8 @@ module iny_wb_formal
       D2H_WR_INV: begin
         if (!pulled) begin
           step.legal  = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-          step.pull   = step.legal;
-          step.last   = (msg != H2D_WRITE_PULL);
+          step.pull = step.legal;
+          step.last = (msg != H2D_WRITE_PULL);
           step.pulled = 1'b1;
         end else begin
           step.legal = (msg == H2D_GO) && ((go_state == GO_I) || (go_state == GO_ERR));
@@ -219,14 +298,25 @@ module iny_wb_formal
   logic        [1:0] same_lane;
 
   always_comb begin
-    step[0] = host_step(host_op[rsp_cqid[0]], host_pulled[rsp_cqid[0]], host_ext[rsp_cqid[0]], rsp_opcode[0],
-                        rsp_go_state[0]);
+    step[0] = host_step(
+      host_op[rsp_cqid[0]],
+      host_pulled[rsp_cqid[0]],
+      host_ext[rsp_cqid[0]],
+      rsp_opcode[0],
+      rsp_go_state[0]
+    );
     same_lane = {rsp_valid[0] && (rsp_cqid[0] == rsp_cqid[1]), 1'b0};
     if (same_lane[1]) begin
-      step[1] = host_step(host_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
-    end else begin
-      step[1] = host_step(host_op[rsp_cqid[1]], host_pulled[rsp_cqid[1]], host_ext[rsp_cqid[1]], rsp_opcode[1],
+      step[1] = host_step(host_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1],
                           rsp_go_state[1]);
+    end else begin
+      step[1] = host_step(
+        host_op[rsp_cqid[1]],
+        host_pulled[rsp_cqid[1]],
+        host_ext[rsp_cqid[1]],
+        rsp_opcode[1],
+        rsp_go_state[1]
+      );
     end
   end
 
@@ -276,21 +366,26 @@ module iny_wb_formal
       if (buf_valid) hist_written[buf_idx] <= 1'b1;
       if (h2d_wt.bind_valid) hist_issued[h2d_wt.bind_idx] <= 1'b1;
       for (int b = 0; b < NumBanks; b++) begin
-        if (snoop_valid[b] && wt.snoop_take_data[b] && hist_issued[snoop_idx[b]]) hist_left[snoop_idx[b]] <= 1'b1;
+        if (snoop_valid[b] && wt.snoop_take_data[b] && hist_issued[snoop_idx[b]])
+          hist_left[snoop_idx[b]] <= 1'b1;
       end
-      if (alloc_any) begin
-        hist_busy[alloc_idx]    <= 1'b1;
-        hist_written[alloc_idx] <= buf_valid && (buf_idx == alloc_idx);
-        hist_issued[alloc_idx]  <= 1'b0;
-        hist_left[alloc_idx]    <= 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (alloc_valid[b]) begin
+          hist_busy[alloc_idx[b]]    <= 1'b1;
+          hist_written[alloc_idx[b]] <= buf_valid && (buf_idx == alloc_idx[b]);
+          hist_issued[alloc_idx[b]]  <= 1'b0;
+          hist_left[alloc_idx[b]]    <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_any) begin
-      hist_line[alloc_idx]    <= alloc.line;
-      hist_expects[alloc_idx] <= alloc.has_data;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (alloc_valid[b]) begin
+        hist_line[alloc_idx[b]]    <= alloc[b].line;
+        hist_expects[alloc_idx[b]] <= alloc[b].has_data;
+      end
     end
   end
 
@@ -360,19 +455,6 @@ module iny_wb_formal
 
   always_comb begin
     if (live) begin
-      // Trackers and CQIDs: a grant is used in S3 of the bank it went to, or not at all
-      alloc_on_grant : assume ((alloc_valid & ~wt.alloc_gnt) == '0);
-      alloc_weak_is_request : assume ((alloc_req_weak & ~alloc_req) == '0);
-
-      // Flows and D2H requests per line operation: a write tracker carries a write opcode and its data
-      alloc_write_opcode : assume ((alloc.opcode >= D2H_DIRTY_EVICT) && (alloc.opcode <= D2H_WO_WR_INV_F));
-      alloc_has_data : assume (alloc.has_data == (alloc.opcode != D2H_CLEAN_EVICT_NO_DATA));
-      alloc_weak_class :
-      assume (!alloc.weak_write || (alloc.opcode == D2H_WO_WR_INV) || (alloc.opcode == D2H_WO_WR_INV_F));
-
-      // Where requests meet: at most one tracker per line (lines limited to four values)
-      alloc_line_range : assume (alloc.line[LineAddrW-1:2] == '0);
-
       // Resource rules: the buffer is written once per allocation that carries data
       // Write trackers: the banks and data banks name existing entries
       index_range :
@@ -380,9 +462,8 @@ module iny_wb_formal
           (32'(snoop_idx[1]) < NumWrTrk) && (32'(snoop_idx[2]) < NumWrTrk) && (32'(snoop_idx[3]) < NumWrTrk));
 
       buf_write_owed :
-      assume (!buf_valid ||
-          (alloc_any && (buf_idx == alloc_idx) && alloc.has_data) ||
-          (hist_busy[buf_idx] && hist_expects[buf_idx] && !hist_written[buf_idx]));
+      assume (!buf_valid || ((alloc_hit[buf_idx] && alloc[bank_t'(buf_idx)].has_data) ||
+          (hist_busy[buf_idx] && hist_expects[buf_idx] && !hist_written[buf_idx])));
 
       // Two-lane channels: lane 1 only with lane 0
       rsp_lane_order : assume (!rsp_valid[1] || rsp_valid[0]);
@@ -393,11 +474,44 @@ module iny_wb_formal
     end
   end
 
-  for (genvar i = 0; i < NumWrTrk; i++) begin : g_trk_env
+  for (genvar b = 0; b < NumBanks; b++) begin : g_alloc_env
     always_comb begin
       if (live) begin
-        // Where requests meet: at most one tracker per line
-        alloc_line_unique : assume (!alloc_any || !hist_busy[i] || (hist_line[i] != alloc.line));
+        // Flows and D2H requests per line operation: a write tracker carries a write opcode and its data
+        alloc_write_opcode :
+        assume ((alloc[b].opcode >= D2H_DIRTY_EVICT) && (alloc[b].opcode <= D2H_WO_WR_INV_F));
+        alloc_has_data : assume (alloc[b].has_data == (alloc[b].opcode != D2H_CLEAN_EVICT_NO_DATA));
+
+        // Weak writes: a weak write allocates with the slot it claimed, and a victim is an eviction
+        alloc_weak_slot :
+        assume (!alloc_valid[b] || (alloc[b].weak_write == (alloc_claim[b] && claim_slot[b])));
+        alloc_weak_class :
+        assume (alloc[b].weak_write == ((alloc[b].opcode == D2H_WO_WR_INV) || (alloc[b].opcode == D2H_WO_WR_INV_F)));
+        alloc_victim_evict :
+        assume (!alloc_victim[b] || (alloc[b].opcode <= D2H_CLEAN_EVICT_NO_DATA));
+
+        // Where requests meet: at most one tracker per line (lines limited to four values)
+        alloc_line_range : assume (alloc[b].line[LineAddrW-1:2] == '0);
+      end
+    end
+
+    for (genvar i = 0; i < NumWrTrk; i++) begin : g_trk
+      always_comb begin
+        if (live) begin
+          // Where requests meet: at most one tracker per line
+          alloc_line_unique :
+          assume (!alloc_valid[b] || !hist_busy[i] || (hist_line[i] != alloc[b].line));
+        end
+      end
+    end
+
+    for (genvar c = 0; c < b; c++) begin : g_pair
+      always_comb begin
+        if (live) begin
+          // Where requests meet: a line lives in one bank
+          alloc_line_apart :
+          assume (!(alloc_valid[b] && alloc_valid[c] && (alloc[b].line == alloc[c].line)));
+        end
       end
     end
   end
@@ -406,7 +520,8 @@ module iny_wb_formal
     always_comb begin
       if (live) begin
         // Snoops: S3 names a busy tracker that is not retiring
-        snoop_names_busy : assume (!snoop_valid[b] || (wt.busy[snoop_idx[b]] && !wt.retiring[snoop_idx[b]]));
+        snoop_names_busy :
+        assume (!snoop_valid[b] || (wt.busy[snoop_idx[b]] && !wt.retiring[snoop_idx[b]]));
         snoop_uqid_range : assume (snoop_uqid[b] == uqid_t'(PullSlots + snoop_uqid[b][SlotW-1:0]));
       end
     end
@@ -415,7 +530,8 @@ module iny_wb_formal
       always_comb begin
         if (live) begin
           // Snoops: a line lives in one bank
-          snoop_one_bank : assume (!(snoop_valid[b] && snoop_valid[c] && (snoop_idx[b] == snoop_idx[c])));
+          snoop_one_bank :
+          assume (!(snoop_valid[b] && snoop_valid[c] && (snoop_idx[b] == snoop_idx[c])));
         end
       end
     end
@@ -428,7 +544,8 @@ module iny_wb_formal
         rsp_open : assume (!rsp_valid[lane] || host_open[rsp_cqid[lane]]);
         rsp_legal : assume (!rsp_valid[lane] || step[lane].legal);
         rsp_uqid_range : assume (rsp_uqid[lane][UqidW-1:SlotW] == '0);
-        rsp_uqid_free : assume (!rsp_valid[lane] || !step[lane].pull || !slot_busy[rsp_uqid[lane][SlotW-1:0]]);
+        rsp_uqid_free :
+        assume (!rsp_valid[lane] || !step[lane].pull || !slot_busy[rsp_uqid[lane][SlotW-1:0]]);
       end
     end
   end
@@ -460,6 +577,8 @@ module iny_wb_formal
     if (live) begin
       cover_bogus_pull : cover (data_fire && data_is_pull && d2h.wr_data.bogus);
       cover_reuse : cover (req_fire && (host_op[req_cqid] == D2H_WR_INV) && host_pulled[req_cqid]);
+      cover_alloc_all_banks : cover (alloc_valid == '1);
+      cover_weak_given_back : cover ((give_back & claim_slot) != '0);
     end
   end
 `endif

@@ -5,8 +5,7 @@ module iny_prop_wb
     input logic                       clk,
     input logic                       rst_n,
     input logic                       link_active,
-    input logic        [NumBanks-1:0] alloc_valid,
-    input wr_trk_t                    alloc_idx,
+    input logic        [NumWrTrk-1:0] alloc_hit,
     input logic        [NumBanks-1:0] snoop_valid,
     input wr_trk_t                    snoop_idx      [NumBanks],
     input logic        [NumBanks-1:0] snoop_take_data,
@@ -40,62 +39,57 @@ module iny_prop_wb
     logic ext;
   } host_step_t;
 
-  // The answers a write CQID may still get, and which of them is its last. GO_WritePull_Drop retires any
-  // write tracker, legal or not.
-  function automatic host_step_t host_step(d2h_req_op_e op, logic pulled, logic ext, h2d_rsp_op_e msg,
-                                           go_state_e go_state);
+  // The answers a write CQID may still get, and which of them is its last. GO_WritePull_Drop is an answer
+  // of CleanEvict alone, and on any other request it leaves the CQID open.
+  function automatic host_step_t host_step(d2h_req_op_e op, logic pulled, logic ext,
+                                           h2d_rsp_op_e msg, go_state_e go_state);
     host_step_t step;
     logic weak_op;
     step = '0;
     step.pulled = pulled;
     step.ext = ext;
     weak_op = (op == D2H_WO_WR_INV) || (op == D2H_WO_WR_INV_F);
-    if ((msg == H2D_GO_WRITE_PULL_DROP) && !pulled) begin
-      step.legal = 1'b1;
-      step.last  = 1'b1;
-    end else begin
-      unique case (op)
-        D2H_DIRTY_EVICT, D2H_ITOM_WR: begin
-          step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-          step.pull  = step.legal;
+    unique case (op)
+      D2H_DIRTY_EVICT, D2H_ITOM_WR: begin
+        step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
+        step.pull  = step.legal;
+        step.last  = step.legal;
+      end
+      D2H_CLEAN_EVICT: begin
+        step.legal = (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL_DROP);
+        step.pull  = (msg == H2D_GO_WRITE_PULL);
+        step.last  = step.legal;
+      end
+      D2H_CLEAN_EVICT_NO_DATA: begin
+        step.legal = (msg == H2D_GO) && (go_state == GO_I);
+        step.last  = step.legal;
+      end
+      D2H_WR_INV: begin
+        if (!pulled) begin
+          step.legal  = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
+          step.pull = step.legal;
+          step.last = step.legal && (msg != H2D_WRITE_PULL);
+          step.pulled = step.legal;
+        end else begin
+          step.legal = (msg == H2D_GO) && ((go_state == GO_I) || (go_state == GO_ERR));
           step.last  = step.legal;
         end
-        D2H_CLEAN_EVICT: begin
-          step.legal = (msg == H2D_GO_WRITE_PULL);
-          step.pull  = step.legal;
+      end
+      default: begin
+        if (weak_op && !pulled) begin
+          step.legal = (msg == H2D_FAST_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL) ||
+              ((msg == H2D_EXT_CMP) && !ext);
+          step.pull = step.legal && (msg != H2D_EXT_CMP);
+          step.pulled = step.pull;
+          step.ext = ext || (step.legal && (msg == H2D_EXT_CMP));
+          step.last = (msg == H2D_GO_ERR_WRITE_PULL) || ((msg == H2D_FAST_GO_WRITE_PULL) && ext);
+        end else if (weak_op) begin
+          step.legal = (msg == H2D_EXT_CMP) && !ext;
+          step.ext   = ext || step.legal;
           step.last  = step.legal;
         end
-        D2H_CLEAN_EVICT_NO_DATA: begin
-          step.legal = (msg == H2D_GO) && (go_state == GO_I);
-          step.last  = step.legal;
-        end
-        D2H_WR_INV: begin
-          if (!pulled) begin
-            step.legal  = (msg == H2D_WRITE_PULL) || (msg == H2D_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL);
-            step.pull   = step.legal;
-            step.last   = step.legal && (msg != H2D_WRITE_PULL);
-            step.pulled = step.legal;
-          end else begin
-            step.legal = (msg == H2D_GO) && ((go_state == GO_I) || (go_state == GO_ERR));
-            step.last  = step.legal;
-          end
-        end
-        default: begin
-          if (weak_op && !pulled) begin
-            step.legal = (msg == H2D_FAST_GO_WRITE_PULL) || (msg == H2D_GO_ERR_WRITE_PULL) ||
-                ((msg == H2D_EXT_CMP) && !ext);
-            step.pull = step.legal && (msg != H2D_EXT_CMP);
-            step.pulled = step.pull;
-            step.ext = ext || (step.legal && (msg == H2D_EXT_CMP));
-            step.last = (msg == H2D_GO_ERR_WRITE_PULL) || ((msg == H2D_FAST_GO_WRITE_PULL) && ext);
-          end else if (weak_op) begin
-            step.legal = (msg == H2D_EXT_CMP) && !ext;
-            step.ext   = ext || step.legal;
-            step.last  = step.legal;
-          end
-        end
-      endcase
-    end
+      end
+    endcase
     return step;
   endfunction
 
@@ -103,12 +97,10 @@ module iny_prop_wb
   logic    req_fire;
   wr_cqid_t req_cqid_idx;
   logic    data_fire;
-  logic    alloc_any;
 
   assign req_fire = req_valid && req_ready;
   assign req_cqid_idx = wr_cqid_t'(req_cqid - cqid_t'(CqidWrBase));
   assign data_fire = wr_data_valid && wr_data_ready;
-  assign alloc_any = (alloc_valid != '0);
 
   // OPEN WRITE CQIDS
   cqid_vec_t   open;
@@ -118,11 +110,14 @@ module iny_prop_wb
   host_step_t  step   [        2];
 
   always_comb begin
-    step[0] = host_step(open_op[rsp_cqid[0]], pulled[rsp_cqid[0]], ext[rsp_cqid[0]], rsp_opcode[0], rsp_go_state[0]);
+    step[0] = host_step(open_op[rsp_cqid[0]], pulled[rsp_cqid[0]], ext[rsp_cqid[0]], rsp_opcode[0],
+                        rsp_go_state[0]);
     if (rsp_valid[0] && (rsp_cqid[0] == rsp_cqid[1])) begin
-      step[1] = host_step(open_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1], rsp_go_state[1]);
+      step[1] = host_step(open_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1],
+                          rsp_go_state[1]);
     end else begin
-      step[1] = host_step(open_op[rsp_cqid[1]], pulled[rsp_cqid[1]], ext[rsp_cqid[1]], rsp_opcode[1], rsp_go_state[1]);
+      step[1] = host_step(open_op[rsp_cqid[1]], pulled[rsp_cqid[1]], ext[rsp_cqid[1]],
+                          rsp_opcode[1], rsp_go_state[1]);
     end
   end
 
@@ -169,19 +164,18 @@ module iny_prop_wb
       left   <= '0;
       owed   <= '0;
     end else begin
+      issued <= issued & ~alloc_hit;
+      left   <= left & ~alloc_hit;
       if (bind_valid) issued[bind_idx] <= 1'b1;
       for (int b = 0; b < NumBanks; b++) begin
-        if (snoop_valid[b] && snoop_take_data[b] && issued[snoop_idx[b]]) left[snoop_idx[b]] <= 1'b1;
+        if (snoop_valid[b] && snoop_take_data[b] && issued[snoop_idx[b]])
+          left[snoop_idx[b]] <= 1'b1;
       end
       if (data_fire) owed <= owed & ~owed_match;
       for (int lane = 0; lane < 2; lane++) begin
         if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
           owed[rsp_idx[lane]] <= 1'b1;
         end
-      end
-      if (alloc_any) begin
-        issued[alloc_idx] <= 1'b0;
-        left[alloc_idx]   <= 1'b0;
       end
     end
   end
@@ -232,8 +226,7 @@ bind iny_wb iny_prop_wb u_prop_wb (
     .clk            (clk),
     .rst_n          (rst_n),
     .link_active    (csr.link_active),
-    .alloc_valid    (wt.alloc_valid),
-    .alloc_idx      (wt.alloc_idx),
+    .alloc_hit      (alloc_hit),
     .snoop_valid    (wt.snoop_valid),
     .snoop_idx      (wt.snoop_idx),
     .snoop_take_data(wt.snoop_take_data),

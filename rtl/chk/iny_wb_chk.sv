@@ -6,8 +6,9 @@ module iny_wb_chk
     input logic                     rst_n,
     input logic                     link_active,
     input logic      [NumBanks-1:0] alloc_valid,
-    input logic      [NumBanks-1:0] alloc_gnt,
-    input wr_trk_t                  alloc_idx,
+    input wr_trk_t                  alloc_idx      [NumBanks],
+    input logic      [NumBanks-1:0] alloc_weak,
+    input logic      [NumWrTrk-1:0] alloc_hit,
     input logic      [NumBanks-1:0] snoop_valid,
     input wr_trk_t                  snoop_idx      [NumBanks],
     input logic      [NumBanks-1:0] snoop_take_data,
@@ -33,6 +34,28 @@ module iny_wb_chk
     input logic      [         1:0] cmpl_valid,
     input logic      [         1:0] cmpl_error,
     input logic      [         1:0] err_drop,
+
+    // entries held by the banks and weak slots
+    input logic                   abort,
+    input logic    [NumWrTrk-1:0] held,
+    input logic    [NumWrTrk-1:0] free,
+    input logic    [NumBanks-1:0] held_write_valid,
+    input logic    [NumBanks-1:0] held_victim_valid,
+    input logic    [NumBanks-1:0] refill_write,
+    input logic    [NumBanks-1:0] refill_victim,
+    input wr_trk_t                refill_idx       [NumBanks],
+    input logic                   held_drop,
+    input logic    [NumBanks-1:0] return_valid,
+    input wr_trk_t                return_idx       [NumBanks],
+    input logic    [NumBanks-1:0] weak_want,
+    input logic    [NumBanks-1:0] weak_slot_valid,
+    input logic    [NumBanks-1:0] weak_grant,
+    input logic    [NumBanks-1:0] weak_return,
+    input logic    [  WrTrkW+1:0] slots_out,
+    input logic    [  WrTrkW+1:0] weak_busy,
+    input logic    [    WrTrkW:0] weak_write_cap,
+    input logic    [NumBanks-1:0] match_valid,
+    input wr_trk_t                match_idx        [NumBanks],
 
     // timeouts and orphans
     input logic  [NumWrTrk-1:0] orphaned,
@@ -98,9 +121,11 @@ module iny_wb_chk
         if (snoop_valid[b] && snoop_take_data[b]) taken_shadow[snoop_idx[b]] <= 1'b1;
       end
       retired_shadow <= retired_shadow | retiring;
-      if (alloc_valid != '0) begin
-        taken_shadow[alloc_idx]   <= 1'b0;
-        retired_shadow[alloc_idx] <= 1'b0;
+      for (int i = 0; i < NumWrTrk; i++) begin
+        if (alloc_hit[i]) begin
+          taken_shadow[i]   <= 1'b0;
+          retired_shadow[i] <= 1'b0;
+        end
       end
     end
   end
@@ -119,10 +144,10 @@ module iny_wb_chk
     if (!rst_n) begin
       answered <= '0;
     end else begin
+      answered <= answered & ~alloc_hit;
       for (int lane = 0; lane < 2; lane++) begin
         if (cmpl_valid[lane]) answered[cmpl_idx[lane]] <= 1'b1;
       end
-      if (alloc_valid != '0) answered[alloc_idx] <= 1'b0;
     end
   end
 
@@ -134,14 +159,232 @@ module iny_wb_chk
   end
 
   // ALLOCATION
-  a_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_valid));
+  // Entry i belongs to bank i modulo four, and every array written at allocation has one write
+  // port per bank quarter.
+  logic [NumWrTrk-1:0] quarter[NumBanks];
 
-  a_alloc_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid & ~alloc_gnt) == '0);
+  always_comb begin
+    for (int q = 0; q < NumBanks; q++) begin
+      for (int i = 0; i < NumWrTrk; i++) begin
+        quarter[q][i] = (i % NumBanks == q);
+      end
+    end
+  end
 
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid != '0) |-> !busy[alloc_idx]);
+  for (genvar q = 0; q < NumBanks; q++) begin : g_quarter
+    a_array_write_ports :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(alloc_hit & quarter[q]) <= 1);
+
+    a_alloc_own_quarter :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[q] |-> quarter[q][alloc_idx[q]]);
+
+    a_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[q] |-> !busy[alloc_idx[q]]);
+  end
+
+  a_alloc_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      alloc_hit
+  ) == $countones(
+      alloc_valid
+  ));
+
+  // HELD ENTRIES
+  // Shadow of the entries each bank holds, from the refill, allocation, return and drop events.
+  logic [NumWrTrk-1:0] held_by    [NumBanks];
+  logic [NumWrTrk-1:0] held_any;
+  logic [NumWrTrk-1:0] held_twice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || held_drop) begin
+      for (int b = 0; b < NumBanks; b++) held_by[b] <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int i = 0; i < NumWrTrk; i++) begin
+          if ((alloc_valid[b] && (alloc_idx[b] == wr_trk_t'(i))) ||
+              (return_valid[b] && (return_idx[b] == wr_trk_t'(i)))) begin
+            held_by[b][i] <= 1'b0;
+          end
+          if ((refill_write[b] || refill_victim[b]) && (refill_idx[b] == wr_trk_t'(i)))
+            held_by[b][i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_any   = '0;
+    held_twice = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      held_twice = held_twice | (held_any & held_by[b]);
+      held_any   = held_any | held_by[b];
+    end
+  end
+
+  a_held_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) held_twice == '0);
+
+  a_held_is_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) held == held_any);
+
+  a_held_no_line :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & busy) == '0);
+
+  a_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) free == ~(busy | held));
+
+  a_no_alloc_on_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) held_drop |-> (alloc_valid == '0));
+
+  a_no_refill_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> ((refill_write | refill_victim) == '0));
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_held
+    a_taken_was_held :
+    assert property (@(posedge clk) disable iff (!rst_n || held_drop) alloc_valid[b] |-> held_by[b][alloc_idx[b]]);
+
+    a_returned_was_held :
+    assert property (@(posedge clk) disable iff (!rst_n || held_drop) return_valid[b] |->
+                     held_by[b][return_idx[b]] && !(alloc_valid[b] && (alloc_idx[b] == return_idx[b])));
+
+    a_refill_free :
+    assert property (@(posedge clk) disable iff (!rst_n) (refill_write[b] || refill_victim[b]) |->
+                     free[refill_idx[b]] && quarter[b][refill_idx[b]]);
+
+    a_refill_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(refill_write[b] && refill_victim[b]) && !(refill_write[b] && held_write_valid[b]) &&
+        !(refill_victim[b] && held_victim_valid[b]));
+
+    a_match_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n) match_valid[b] |-> !held[match_idx[b]]);
+  end
+
+  // BANK REGISTERS AND CLAIMS
+  // Shadow of the index in each bank register. An entry held outside both registers has been
+  // claimed by an op between S0 and S3, which uses it or gives it back when it leaves S3.
+  localparam int unsigned ClaimLimit = 32;
+
+  wr_trk_t                write_reg   [NumBanks];
+  wr_trk_t                victim_reg  [NumBanks];
+  logic    [NumWrTrk-1:0] in_reg;
+  logic    [NumWrTrk-1:0] in_two_regs;
+  logic    [         5:0] claim_age   [NumWrTrk];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (refill_write[b]) write_reg[b] <= refill_idx[b];
+      if (refill_victim[b]) victim_reg[b] <= refill_idx[b];
+    end
+  end
+
+  always_comb begin
+    in_reg      = '0;
+    in_two_regs = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (held_write_valid[b]) begin
+        in_two_regs[write_reg[b]] = in_reg[write_reg[b]];
+        in_reg[write_reg[b]] = 1'b1;
+      end
+      if (held_victim_valid[b]) begin
+        in_two_regs[victim_reg[b]] = in_two_regs[victim_reg[b]] | in_reg[victim_reg[b]];
+        in_reg[victim_reg[b]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (!rst_n || !held[i] || in_reg[i]) begin
+        claim_age[i] <= '0;
+      end else if (claim_age[i] != 6'(ClaimLimit)) begin
+        claim_age[i] <= claim_age[i] + 1'b1;
+      end
+    end
+  end
+
+  a_register_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_reg & ~held) == '0);
+
+  a_register_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) in_two_regs == '0);
+
+  for (genvar i = 0; i < NumWrTrk; i++) begin : g_claim
+    a_claim_resolved :
+    assert property (@(posedge clk) disable iff (!rst_n) claim_age[i] != 6'(ClaimLimit));
+  end
+
+  // Slots each bank holds, in its register or claimed by a weak write between S0 and S3.
+  localparam int MaxSlotClaims = 4;
+
+  int bank_slots[NumBanks];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!rst_n || held_drop) begin
+        bank_slots[b] <= 0;
+      end else begin
+        bank_slots[b] <= bank_slots[b] + int'(weak_grant[b]) - int'(weak_return[b]) -
+            int'(alloc_valid[b] && alloc_weak[b]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_slots
+    a_slot_register_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_slots[b] >= int'(weak_slot_valid[b]));
+
+    a_slot_claims_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_slots[b] - int'(weak_slot_valid[b]) <= MaxSlotClaims);
+  end
+
+  // WEAK SLOTS
+  // Slots out may stay above a lowered cap until the recall has come back, and the claimed slots
+  // have reached S3. Eight cycles is the settle time allowed.
+  localparam int unsigned SettleCycles = 8;
+
+  logic [WrTrkW:0] cap_q;
+  logic [     3:0] settle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_q  <= '0;
+      settle <= '0;
+    end else begin
+      cap_q <= weak_write_cap;
+      if (weak_write_cap != cap_q) begin
+        settle <= '0;
+      end else if (settle != 4'(SettleCycles)) begin
+        settle <= settle + 1'b1;
+      end
+    end
+  end
+
+  a_weak_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(weak_grant));
+
+  a_weak_grant_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) (weak_grant & ~(weak_want & ~weak_slot_valid)) == '0);
+
+  a_weak_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (weak_grant != '0) |->
+                   (32'(slots_out) + 32'(weak_busy) < 32'(weak_write_cap)) && !abort);
+
+  a_weak_slots_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) (settle == 4'(SettleCycles)) |->
+                   (32'(slots_out) <= 32'(weak_write_cap)));
+
+  a_weak_slots_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || held_drop) ($countones(
+      weak_return
+  ) + $countones(
+      alloc_valid & alloc_weak
+  )) <= 32'(slots_out));
+
+  a_weak_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(weak_busy) == $countones(
+      busy & weak_write
+  ));
 
   // SNOOP INTERPLAY
   a_no_issue_under_snoop :
@@ -260,7 +503,8 @@ module iny_wb_chk
       for (int p = 0; p < NumPorts; p++) begin
         weak_orphaned_expect[p] <= 1'b0;
         for (int i = 0; i < NumWrTrk; i++) begin
-          if (orphaned[i] && weak_write[i] && (cmpl_port[i] == port_t'(p))) weak_orphaned_expect[p] <= 1'b1;
+          if (orphaned[i] && weak_write[i] && (cmpl_port[i] == port_t'(p)))
+            weak_orphaned_expect[p] <= 1'b1;
         end
       end
     end
@@ -277,8 +521,8 @@ module iny_wb_chk
   wr_cqid_t                 shadow_cqid     [NumWrTrk];
   logic     [ NumWrTrk-1:0] shadow_bound;
   logic     [ NumWrTrk-1:0] retired_bound_q;
-  logic     [NumWrCqid-1:0] held;
-  logic                     held_twice;
+  logic     [NumWrCqid-1:0] cqid_held;
+  logic                     cqid_held_twice;
   logic     [NumWrCqid-1:0] release_expect;
   logic     [NumWrCqid-1:0] release_seen;
 
@@ -298,14 +542,14 @@ module iny_wb_chk
   end
 
   always_comb begin
-    held           = '0;
-    held_twice     = 1'b0;
-    release_expect = '0;
-    release_seen   = '0;
+    cqid_held       = '0;
+    cqid_held_twice = 1'b0;
+    release_expect  = '0;
+    release_seen    = '0;
     for (int i = 0; i < NumWrTrk; i++) begin
       if (shadow_bound[i]) begin
-        if (held[shadow_cqid[i]]) held_twice = 1'b1;
-        held[shadow_cqid[i]] = 1'b1;
+        if (cqid_held[shadow_cqid[i]]) cqid_held_twice = 1'b1;
+        cqid_held[shadow_cqid[i]] = 1'b1;
       end
       if (retired_bound_q[i]) release_expect[shadow_cqid[i]] = 1'b1;
     end
@@ -321,14 +565,16 @@ module iny_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> issue_take[bind_idx]);
 
   a_cqid_req_carries_bind :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> req_valid && (req.cqid == wr_cqid(bind_cqid)));
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> req_valid && (req.cqid == wr_cqid(
+      bind_cqid
+  )));
 
   a_cqid_bind_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active) bind_valid |-> cqid_free[bind_cqid] && !held[
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) bind_valid |-> cqid_free[bind_cqid] && !cqid_held[
       bind_cqid]);
 
   a_cqid_one_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_twice);
+  assert property (@(posedge clk) disable iff (!rst_n) !cqid_held_twice);
 
   a_cqid_at_most_all :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(shadow_bound) <= NumWrCqid);
@@ -336,7 +582,7 @@ module iny_wb_chk
   a_cqid_bound_is_issued :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) shadow_bound == (busy & req_issued));
 
-  // Every CQID held at retirement comes back exactly once, in the next cycle.
+  // Every CQID cqid_held at retirement comes back exactly once, in the next cycle.
   a_cqid_released_once :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) release_seen == release_expect);
 
@@ -344,10 +590,10 @@ module iny_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) (release_valid == 2'b11) |-> release_cqid[0] != release_cqid[1]);
 
   a_cqid_free_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (cqid_free & held) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (cqid_free & cqid_held) == '0);
 
   a_cqid_none_lost :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (cqid_free | held | release_expect) == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (cqid_free | cqid_held | release_expect) == '1);
 
   // An unbound tracker leaves only through a snoop cancel or an abort, timed out or not, so a dirty
   // victim is sent exactly once.
@@ -375,47 +621,68 @@ module iny_wb_chk
 endmodule
 
 bind iny_wb iny_wb_chk u_wb_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .link_active    (csr.link_active),
-    .alloc_valid    (wt.alloc_valid),
-    .alloc_gnt      (wt.alloc_gnt),
-    .alloc_idx      (wt.alloc_idx),
-    .snoop_valid    (wt.snoop_valid),
-    .snoop_idx      (wt.snoop_idx),
-    .snoop_take_data(wt.snoop_take_data),
-    .busy           (busy),
-    .retiring       (retire),
-    .req_issued     (req_issued),
-    .cancelled      (cancelled),
-    .issue_take     (issue_take),
-    .offer_valid    (u_issue.offer_valid),
-    .offer_idx      (u_issue.offer_idx),
-    .pull_take      (pull_take),
-    .rd_bogus_q     (u_issue.rd_bogus_q),
-    .rsp_valid      (h2d_wt.rsp_valid),
-    .rsp_idx        (h2d_wt.rsp_idx),
-    .buf_valid      (wtbuf.valid),
-    .buf_idx        (wtbuf.idx),
-    .req_valid      (d2h.req_valid[ReqSrcWb]),
-    .req            (d2h.req[ReqSrcWb]),
-    .req_ready      (d2h.req_ready[ReqSrcWb]),
-    .wr_data_valid  (d2h.wr_data_valid),
-    .wr_data        (d2h.wr_data),
-    .wr_data_ready  (d2h.wr_data_ready),
-    .cmpl_valid     (cmpl_valid),
-    .cmpl_error     ({cmpl_out[1].error, cmpl_out[0].error}),
-    .err_drop       (answer_log_drop),
-    .orphaned       (orphaned),
-    .orphan_take    (orphan_take),
-    .complete       (complete),
-    .weak_write     (weak_write),
-    .cmpl_port      (u_entry.cmpl_port),
-    .weak_orphaned  (weak_orphaned),
-    .cqid_free      (cqid_free),
-    .bind_valid     (h2d_wt.bind_valid),
-    .bind_cqid      (h2d_wt.bind_cqid),
-    .bind_idx       (h2d_wt.bind_idx),
-    .release_valid  (release_valid),
-    .release_cqid   (release_cqid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .link_active      (csr.link_active),
+    .alloc_valid      (wt.alloc_valid),
+    .alloc_idx        (alloc_idx),
+    .alloc_weak       (alloc_weak),
+    .alloc_hit        (alloc_hit),
+    .snoop_valid      (wt.snoop_valid),
+    .snoop_idx        (wt.snoop_idx),
+    .snoop_take_data  (wt.snoop_take_data),
+    .busy             (busy),
+    .retiring         (retire),
+    .req_issued       (req_issued),
+    .cancelled        (cancelled),
+    .issue_take       (issue_take),
+    .offer_valid      (u_issue.offer_valid),
+    .offer_idx        (u_issue.offer_idx),
+    .pull_take        (pull_take),
+    .rd_bogus_q       (u_issue.rd_bogus_q),
+    .rsp_valid        (h2d_wt.rsp_valid),
+    .rsp_idx          (h2d_wt.rsp_idx),
+    .buf_valid        (wtbuf.valid),
+    .buf_idx          (wtbuf.idx),
+    .req_valid        (d2h.req_valid[ReqSrcWb]),
+    .req              (d2h.req[ReqSrcWb]),
+    .req_ready        (d2h.req_ready[ReqSrcWb]),
+    .wr_data_valid    (d2h.wr_data_valid),
+    .wr_data          (d2h.wr_data),
+    .wr_data_ready    (d2h.wr_data_ready),
+    .cmpl_valid       (cmpl_valid),
+    .cmpl_error       ({cmpl_out[1].error, cmpl_out[0].error}),
+    .err_drop         (answer_log_drop),
+    .abort            (abort),
+    .held             (held),
+    .free             (free),
+    .held_write_valid (wt.held_write_valid),
+    .held_victim_valid(wt.held_victim_valid),
+    .refill_write     (wt.refill_write),
+    .refill_victim    (wt.refill_victim),
+    .refill_idx       (wt.refill_idx),
+    .held_drop        (wt.held_drop),
+    .return_valid     (wt.return_valid),
+    .return_idx       (wt.return_idx),
+    .weak_want        (wt.weak_want),
+    .weak_slot_valid  (wt.weak_slot_valid),
+    .weak_grant       (wt.weak_grant),
+    .weak_return      (wt.weak_return),
+    .slots_out        (slots_out),
+    .weak_busy        (weak_busy),
+    .weak_write_cap   (csr.ctrl.weak_write_cap),
+    .match_valid      (wt.match_valid),
+    .match_idx        (wt.match_idx),
+    .orphaned         (orphaned),
+    .orphan_take      (orphan_take),
+    .complete         (complete),
+    .weak_write       (weak_write),
+    .cmpl_port        (u_entry.cmpl_port),
+    .weak_orphaned    (weak_orphaned),
+    .cqid_free        (cqid_free),
+    .bind_valid       (h2d_wt.bind_valid),
+    .bind_cqid        (h2d_wt.bind_cqid),
+    .bind_idx         (h2d_wt.bind_idx),
+    .release_valid    (release_valid),
+    .release_cqid     (release_cqid)
 );

@@ -1,4 +1,4 @@
-// Write trackers: entry table, line CAM, request issue and retirement.
+// Write trackers: entries held by the banks, entry table, line CAM, request issue and retirement.
 module iny_wb
   import iny_pkg::*;
 (
@@ -16,60 +16,103 @@ module iny_wb
 
   localparam int unsigned CmplLane = CmplSrcWb;
   localparam int unsigned ErrLane = ErrSrcWb;
+  localparam int unsigned WeakCountW = WrTrkW + 2;
 
   typedef logic [NumWrTrk-1:0] trk_vec_t;
 
+  // ENTRIES HELD BY THE BANKS
+  trk_vec_t                     alloc_hit;
+  trk_vec_t                     retire;
+  trk_vec_t                     weak_write;
+  trk_vec_t                     held;
+  trk_vec_t                     free;
+  logic                         abort;
+  logic        [           1:0] weak_retire;
+  logic        [  NumBanks-1:0] alloc_weak;
+  wr_trk_t                      alloc_idx   [NumBanks];
+  d2h_req_op_e                  alloc_opcode[NumBanks];
+  line_addr_t                   alloc_line  [NumBanks];
+  port_t                        alloc_port  [NumBanks];
+  burst_t                       alloc_burst [NumBanks];
+  logic        [WeakCountW-1:0] slots_out;
+  logic        [WeakCountW-1:0] weak_busy;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_alloc
+    assign alloc_weak[b]   = wt.alloc[b].weak_write;
+    assign alloc_idx[b]    = wt.alloc_idx[b];
+    assign alloc_opcode[b] = wt.alloc[b].opcode;
+    assign alloc_line[b]   = wt.alloc[b].line;
+    assign alloc_port[b]   = wt.alloc[b].port;
+    assign alloc_burst[b]  = wt.alloc[b].burst;
+  end
+
+  iny_wb_alloc #(
+      .WeakCountW(WeakCountW)
+  ) u_alloc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .link_active      (csr.link_active),
+      .weak_write_cap   (csr.ctrl.weak_write_cap),
+      .held_write_valid (wt.held_write_valid),
+      .held_victim_valid(wt.held_victim_valid),
+      .refill_write     (wt.refill_write),
+      .refill_victim    (wt.refill_victim),
+      .refill_idx       (wt.refill_idx),
+      .held_drop        (wt.held_drop),
+      .alloc_valid      (wt.alloc_valid),
+      .alloc_idx        (alloc_idx),
+      .alloc_weak       (alloc_weak),
+      .return_valid     (wt.return_valid),
+      .return_idx       (wt.return_idx),
+      .weak_want        (wt.weak_want),
+      .weak_slot_valid  (wt.weak_slot_valid),
+      .weak_grant       (wt.weak_grant),
+      .weak_recall      (wt.weak_recall),
+      .weak_return      (wt.weak_return),
+      .weak_retire      (weak_retire),
+      .retire           (retire),
+      .weak_write       (weak_write),
+      .alloc_hit        (alloc_hit),
+      .held             (held),
+      .free             (free),
+      .abort            (abort),
+      .slots_out        (slots_out),
+      .weak_busy        (weak_busy)
+  );
+
   // ENTRY TABLE
-  trk_vec_t          busy;
-  trk_vec_t          req_issued;
-  trk_vec_t          pull_committed;
-  trk_vec_t          data_left;
-  trk_vec_t          is_evict;
-  trk_vec_t          is_dirty;
-  trk_vec_t          complete;
-  trk_vec_t          weak_write;
-  trk_vec_t          error;
-  trk_vec_t          cancelled;
-  trk_vec_t          orphaned;
-  logic              alloc_any;
-  d2h_req_op_e       alloc_opcode;
-  line_addr_t        alloc_line;
-  port_t             alloc_port;
-  burst_t            alloc_burst;
-  trk_vec_t          issue_ready;
-  trk_vec_t          fwd_ready;
-  trk_vec_t          pull_ready;
-  uqid_t             pull_uqid      [NumWrTrk];
-  uqid_t             fwd_uqid       [NumWrTrk];
-  trk_vec_t          issue_take;
-  trk_vec_t          fwd_take;
-  trk_vec_t          pull_take;
-  trk_vec_t          done;
-  trk_vec_t          dirty_lost;
-  trk_vec_t          timeout_ready;
-  trk_vec_t          retire;
-  trk_vec_t          orphan_take;
-  logic        [1:0] weak_retire;
-  logic        [1:0] answer_log;
-  err_class_e        answer_class   [       2];
+  trk_vec_t         busy;
+  trk_vec_t         req_issued;
+  trk_vec_t         pull_committed;
+  trk_vec_t         data_left;
+  trk_vec_t         is_evict;
+  trk_vec_t         is_dirty;
+  trk_vec_t         complete;
+  trk_vec_t         error;
+  trk_vec_t         cancelled;
+  trk_vec_t         orphaned;
+  trk_vec_t         issue_ready;
+  trk_vec_t         fwd_ready;
+  trk_vec_t         pull_ready;
+  uqid_t            pull_uqid      [NumWrTrk];
+  uqid_t            fwd_uqid       [NumWrTrk];
+  trk_vec_t         issue_take;
+  trk_vec_t         fwd_take;
+  trk_vec_t         pull_take;
+  trk_vec_t         done;
+  trk_vec_t         dirty_lost;
+  trk_vec_t         timeout_ready;
+  trk_vec_t         orphan_take;
+  logic       [1:0] answer_log;
+  err_class_e       answer_class   [       2];
 
   iny_wb_entry u_entry (
       .clk            (clk),
       .rst_n          (rst_n),
-      .link_active    (csr.link_active),
-      .weak_write_cap (csr.ctrl.weak_write_cap),
+      .abort          (abort),
       .timeout_tick   (csr.ctrl.timeout_tick),
-      .alloc_req      (wt.alloc_req),
-      .alloc_req_weak (wt.alloc_req_weak),
-      .alloc_gnt      (wt.alloc_gnt),
-      .alloc_idx      (wt.alloc_idx),
-      .alloc_valid    (wt.alloc_valid),
+      .alloc_hit      (alloc_hit),
       .alloc          (wt.alloc),
-      .alloc_any      (alloc_any),
-      .alloc_opcode   (alloc_opcode),
-      .alloc_line     (alloc_line),
-      .alloc_port     (alloc_port),
-      .alloc_burst    (alloc_burst),
       .snoop_valid    (wt.snoop_valid),
       .snoop_idx      (wt.snoop_idx),
       .snoop_cancel   (wt.snoop_cancel),
@@ -106,7 +149,6 @@ module iny_wb
       .timeout_ready  (timeout_ready),
       .retire         (retire),
       .orphan_take    (orphan_take),
-      .weak_retire    (weak_retire),
       .answer_log     (answer_log),
       .answer_class   (answer_class),
       .weak_orphaned  (weak_orphaned)
@@ -116,8 +158,7 @@ module iny_wb
   iny_wb_cam u_cam (
       .clk         (clk),
       .rst_n       (rst_n),
-      .alloc_valid (alloc_any),
-      .alloc_idx   (wt.alloc_idx),
+      .alloc_hit   (alloc_hit),
       .alloc_line  (alloc_line),
       .busy        (busy),
       .lookup_valid(wt.lookup_valid),
@@ -147,8 +188,8 @@ module iny_wb
       .clk           (clk),
       .rst_n         (rst_n),
       .link_active   (csr.link_active),
-      .alloc_valid   (alloc_any),
-      .alloc_idx     (wt.alloc_idx),
+      .alloc_valid   (wt.alloc_valid),
+      .alloc_idx     (alloc_idx),
       .alloc_opcode  (alloc_opcode),
       .alloc_line    (alloc_line),
       .issue_ready   (issue_ready),
@@ -184,13 +225,10 @@ module iny_wb
   );
 
   // RETIREMENT, TIMEOUT ANSWERS AND ERRORS
-  logic       abort;
-  logic [1:0] answer_log_drop;
-
-  assign abort = !csr.link_active;
+  logic        [1:0] answer_log_drop;
 
   logic        [1:0] cmpl_valid;
-  completion_t       cmpl_out   [2];
+  completion_t       cmpl_out        [2];
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_cmpl
     assign cmpl.valid[CmplLane+lane] = cmpl_valid[lane];
@@ -205,8 +243,9 @@ module iny_wb
       .clk            (clk),
       .rst_n          (rst_n),
       .abort          (abort),
-      .alloc_valid    (alloc_any),
-      .alloc_idx      (wt.alloc_idx),
+      .link_active    (csr.link_active),
+      .alloc_valid    (wt.alloc_valid),
+      .alloc_idx      (alloc_idx),
       .alloc_line     (alloc_line),
       .alloc_port     (alloc_port),
       .alloc_burst    (alloc_burst),

@@ -5,10 +5,9 @@ module iny_wb_cam
     input logic clk,
     input logic rst_n,
 
-    // line written at allocation
-    input logic                      alloc_valid,
-    input wr_trk_t                   alloc_idx,
-    input line_addr_t                alloc_line,
+    // line written at allocation, entry i from bank i modulo four
+    input logic       [NumWrTrk-1:0] alloc_hit,
+    input line_addr_t                alloc_line[NumBanks],
     input logic       [NumWrTrk-1:0] busy,
 
     // bank lookups, match registered
@@ -23,7 +22,9 @@ module iny_wb_cam
   logic [NumWrTrk-1:0][LineAddrW-1:0] line;
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) line[alloc_idx] <= alloc_line;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (alloc_hit[i]) line[i] <= alloc_line[i%NumBanks];
+    end
   end
 
   // LOOKUP

@@ -1,4 +1,4 @@
-// Write-tracker entries: allocation, per-tracker state, host answers, snoop actions and ages.
+// Write-tracker entries: per-tracker state, host answers, snoop actions and ages.
 module iny_wb_entry
   import iny_pkg::*;
 #(
@@ -6,22 +6,12 @@ module iny_wb_entry
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic             link_active,
-    input logic [ WrTrkW:0] weak_write_cap,
+    input logic             abort,        // registered link abort
     input logic [TickW-1:0] timeout_tick,
 
-    // allocation from the banks
-    input  logic        [NumBanks-1:0] alloc_req,
-    input  logic        [NumBanks-1:0] alloc_req_weak,
-    output logic        [NumBanks-1:0] alloc_gnt,
-    output wr_trk_t                    alloc_idx,
-    input  logic        [NumBanks-1:0] alloc_valid,
-    input  wr_alloc_t                  alloc         [NumBanks],
-    output logic                       alloc_any,
-    output d2h_req_op_e                alloc_opcode,
-    output line_addr_t                 alloc_line,
-    output port_t                      alloc_port,
-    output burst_t                     alloc_burst,
+    // allocation from the banks, entry i from bank i modulo four
+    input logic      [NumWrTrk-1:0] alloc_hit,
+    input wr_alloc_t                alloc    [NumBanks],
 
     // snoop actions
     input logic    [NumBanks-1:0] snoop_valid,
@@ -70,7 +60,6 @@ module iny_wb_entry
     output logic       [NumWrTrk-1:0] timeout_ready,
     input  logic       [NumWrTrk-1:0] retire,
     input  logic       [NumWrTrk-1:0] orphan_take,
-    input  logic       [         1:0] weak_retire,
     output logic       [         1:0] answer_log,
     output err_class_e                answer_class [2],
 
@@ -97,13 +86,22 @@ module iny_wb_entry
     logic need_ext;
   } phase_t;
 
-  function automatic answer_t decode_answer(d2h_req_op_e opcode, phase_t phase, h2d_rsp_op_e msg, go_state_e go_state);
+  function automatic logic is_weak_op(d2h_req_op_e opcode);
+    return (opcode == D2H_WO_WR_INV) || (opcode == D2H_WO_WR_INV_F);
+  endfunction
+
+  function automatic logic is_evict_op(d2h_req_op_e opcode);
+    return (opcode == D2H_DIRTY_EVICT) || (opcode == D2H_CLEAN_EVICT) || (opcode == D2H_CLEAN_EVICT_NO_DATA);
+  endfunction
+
+  function automatic answer_t decode_answer(d2h_req_op_e opcode, phase_t phase, h2d_rsp_op_e msg,
+                                            go_state_e go_state);
     answer_t answer;
     logic    weak_op;
     logic    pull_go;
     answer = '0;
     answer.log_class = ERR_PROTOCOL;
-    weak_op = (opcode == D2H_WO_WR_INV) || (opcode == D2H_WO_WR_INV_F);
+    weak_op = is_weak_op(opcode);
     pull_go          = (opcode == D2H_DIRTY_EVICT) || (opcode == D2H_CLEAN_EVICT) || (opcode == D2H_ITOM_WR) ||
         ((opcode == D2H_WR_INV) && !phase.pull_seen);
     case (msg)
@@ -119,10 +117,11 @@ module iny_wb_entry
         answer.log_class = answer.take_pull ? ERR_GO_ERR_WRITE_PULL : ERR_PROTOCOL;
       end
       H2D_GO_WRITE_PULL_DROP: begin
-        answer.set_go = !phase.go_seen;
-        if (!phase.go_seen && (opcode != D2H_CLEAN_EVICT)) begin
-          answer.clear_ext = 1'b1;
-          answer.set_error = 1'b1;
+        // Only a CleanEvict may be dropped. On any other request the Drop is logged and the
+        // tracker stays as it was, to complete on a later answer or time out.
+        if (opcode == D2H_CLEAN_EVICT) begin
+          answer.set_go = !phase.go_seen;
+        end else begin
           answer.log_class = ERR_ILLEGAL_DROP;
         end
       end
@@ -164,94 +163,13 @@ module iny_wb_entry
   d2h_req_op_e opcode       [NumWrTrk];
   port_t       cmpl_port    [NumWrTrk];
 
-  logic        abort;
-  trk_vec_t    snoop_block;
-
-  assign abort = !link_active;
-
-  always_comb begin
-    snoop_block = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (snoop_valid[b]) snoop_block[snoop_idx[b]] = 1'b1;
-    end
-  end
-
-  // ALLOCATION GRANT
-  wr_alloc_t                alloc_pick;
-  logic      [NumBanks-1:0] gnt_q;
-  logic                     gnt_weak_q;
-  wr_trk_t                  gnt_idx_q;
-  logic      [NumBanks-1:0] alloc_eligible;
-  logic      [NumBanks-1:0] alloc_grant;
-  trk_vec_t                 free_vec;
-  logic                     free_any;
-  wr_trk_t                  free_idx;
-  logic      [    WrTrkW:0] weak_count;
-  logic      [    WrTrkW:0] weak_in_use;
-  logic                     weak_ok;
-  logic                     grant_any;
-
-  always_comb begin
-    free_vec = ~busy;
-    if (gnt_q != '0) free_vec[gnt_idx_q] = 1'b0;
-    free_any = (free_vec != '0);
-    free_idx = '0;
-    for (int i = NumWrTrk - 1; i >= 0; i--) begin
-      if (free_vec[i]) free_idx = wr_trk_t'(i);
-    end
-  end
-
-  assign weak_in_use = weak_count + (WrTrkW + 1)'(gnt_weak_q);
-  assign weak_ok = (weak_in_use < weak_write_cap);
-  assign alloc_eligible = (free_any && !abort) ? (alloc_req & ~(alloc_req_weak &{NumBanks{!weak_ok}})) : '0;
-  assign grant_any = (alloc_eligible != '0);
-
-  iny_rr_arb #(
-      .Width(NumBanks)
-  ) u_alloc_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(alloc_eligible),
-      .advance(grant_any),
-      .grant  (alloc_grant)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gnt_q      <= '0;
-      gnt_weak_q <= 1'b0;
-    end else begin
-      gnt_q      <= alloc_grant;
-      gnt_weak_q <= ((alloc_grant & alloc_req_weak) != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_any) gnt_idx_q <= free_idx;
-  end
-
-  assign alloc_gnt = gnt_q;
-  assign alloc_idx = gnt_idx_q;
-
-  always_comb begin
-    alloc_pick = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (alloc_valid[b]) alloc_pick = alloc_pick | alloc[b];
-    end
-  end
-  assign alloc_any    = (alloc_valid != '0);
-  assign alloc_opcode = alloc_pick.opcode;
-  assign alloc_line   = alloc_pick.line;
-  assign alloc_port   = alloc_pick.port;
-  assign alloc_burst  = alloc_pick.burst;
-
   // HOST ANSWERS
   // Lane 1 sees the effect of lane 0 when both name one tracker, because the lanes are taken in order.
-  phase_t  phase0;
-  phase_t  phase1;
-  answer_t answer0;
-  answer_t answer1;
-  logic    same_trk;
+  phase_t      phase0;
+  phase_t      phase1;
+  answer_t     answer0;
+  answer_t     answer1;
+  logic        same_trk;
 
   assign phase0   = '{go_seen[rsp_idx[0]], pull_seen[rsp_idx[0]], need_ext[rsp_idx[0]]};
   assign answer0  = decode_answer(opcode[rsp_idx[0]], phase0, rsp_opcode[0], rsp_go_state[0]);
@@ -338,20 +256,22 @@ module iny_wb_entry
       timed_out_next    = '0;
     end
 
-    if (alloc_any) begin
-      busy_next[gnt_idx_q]           = 1'b1;
-      go_seen_next[gnt_idx_q]        = 1'b0;
-      pull_seen_next[gnt_idx_q]      = 1'b0;
-      need_ext_next[gnt_idx_q]       = (alloc_pick.opcode == D2H_WO_WR_INV) || (alloc_pick.opcode == D2H_WO_WR_INV_F);
-      error_next[gnt_idx_q]          = 1'b0;
-      pull_pending_next[gnt_idx_q]   = 1'b0;
-      fwd_pending_next[gnt_idx_q]    = 1'b0;
-      cancelled_next[gnt_idx_q]      = 1'b0;
-      data_left_next[gnt_idx_q]      = 1'b0;
-      req_issued_next[gnt_idx_q]     = 1'b0;
-      pull_committed_next[gnt_idx_q] = 1'b0;
-      timed_out_next[gnt_idx_q]      = 1'b0;
-      has_data_next[gnt_idx_q]       = buf_wr_valid && (buf_wr_idx == gnt_idx_q);
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (alloc_hit[i]) begin
+        busy_next[i]           = 1'b1;
+        go_seen_next[i]        = 1'b0;
+        pull_seen_next[i]      = 1'b0;
+        need_ext_next[i]       = is_weak_op(alloc[i%NumBanks].opcode);
+        error_next[i]          = 1'b0;
+        pull_pending_next[i]   = 1'b0;
+        fwd_pending_next[i]    = 1'b0;
+        cancelled_next[i]      = 1'b0;
+        data_left_next[i]      = 1'b0;
+        req_issued_next[i]     = 1'b0;
+        pull_committed_next[i] = 1'b0;
+        timed_out_next[i]      = 1'b0;
+        has_data_next[i]       = buf_wr_valid && (buf_wr_idx == wr_trk_t'(i));
+      end
     end
   end
 
@@ -391,21 +311,24 @@ module iny_wb_entry
       cancelled      <= cancelled_next;
       orphaned       <= orphaned_next;
       timed_out      <= timed_out_next;
-      if (alloc_any) begin
-        expects_data[gnt_idx_q] <= alloc_pick.has_data;
-        is_evict[gnt_idx_q]     <= (alloc_pick.opcode == D2H_DIRTY_EVICT) ||
-            (alloc_pick.opcode == D2H_CLEAN_EVICT) || (alloc_pick.opcode == D2H_CLEAN_EVICT_NO_DATA);
-        is_dirty[gnt_idx_q] <= (alloc_pick.opcode == D2H_DIRTY_EVICT);
-        complete[gnt_idx_q] <= alloc_pick.complete;
-        weak_write[gnt_idx_q] <= alloc_pick.weak_write;
+      for (int i = 0; i < NumWrTrk; i++) begin
+        if (alloc_hit[i]) begin
+          expects_data[i] <= alloc[i%NumBanks].has_data;
+          is_evict[i]     <= is_evict_op(alloc[i%NumBanks].opcode);
+          is_dirty[i]     <= (alloc[i%NumBanks].opcode == D2H_DIRTY_EVICT);
+          complete[i]     <= alloc[i%NumBanks].complete;
+          weak_write[i]   <= alloc[i%NumBanks].weak_write;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_any) begin
-      opcode[gnt_idx_q]    <= alloc_pick.opcode;
-      cmpl_port[gnt_idx_q] <= alloc_pick.port;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (alloc_hit[i]) begin
+        opcode[i]    <= alloc[i%NumBanks].opcode;
+        cmpl_port[i] <= alloc[i%NumBanks].port;
+      end
     end
     for (int lane = 0; lane < 2; lane++) begin
       if (rsp_apply[lane] && answer[lane].take_pull) pull_uqid[rsp_idx[lane]] <= rsp_uqid[lane];
@@ -447,7 +370,7 @@ module iny_wb_entry
       end
     end else begin
       for (int i = 0; i < NumWrTrk; i++) begin
-        if (alloc_any && (gnt_idx_q == wr_trk_t'(i))) begin
+        if (alloc_hit[i]) begin
           age[i] <= '0;
         end else if (tick && busy[i] && !age_full[i]) begin
           age[i] <= age[i] + 1'b1;
@@ -481,20 +404,10 @@ module iny_wb_entry
     end
   end
 
-  // WEAK WRITE COUNT
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weak_count <= '0;
-    end else begin
-      weak_count <= weak_count + (WrTrkW + 1)'(alloc_any && alloc_pick.weak_write) -
-          (WrTrkW + 1)'(weak_retire[0]) - (WrTrkW + 1)'(weak_retire[1]);
-    end
-  end
-
   // REQUEST ISSUE AND DATA READS
   assign issue_ready = busy & ~req_issued & ~cancelled & (has_data | ~expects_data);
   assign fwd_ready = fwd_pending & has_data;
-  assign pull_ready = pull_pending & ~snoop_block;
+  assign pull_ready = pull_pending;
 
   // RETIREMENT AND ANSWERS TO LOG
   assign dirty_lost = is_dirty & ~data_left & ~pull_committed;

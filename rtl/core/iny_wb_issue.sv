@@ -7,10 +7,10 @@ module iny_wb_issue
     input logic link_active,
 
     // request fields, written at allocation
-    input logic        alloc_valid,
-    input wr_trk_t     alloc_idx,
-    input d2h_req_op_e alloc_opcode,
-    input line_addr_t  alloc_line,
+    input logic        [NumBanks-1:0] alloc_valid,
+    input wr_trk_t                    alloc_idx   [NumBanks],
+    input d2h_req_op_e                alloc_opcode[NumBanks],
+    input line_addr_t                 alloc_line  [NumBanks],
 
     // requests
     input  logic     [NumWrTrk-1:0] issue_ready,
@@ -57,6 +57,10 @@ module iny_wb_issue
   localparam int unsigned OutDepth = 4;  // one read in flight plus two cycles to the first pop, and one spare
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned ReqFieldW = $bits(d2h_req_op_e) + LineAddrW;
+  localparam int unsigned BankTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
+  localparam int unsigned SlotW = (BankTrk > 1) ? $clog2(BankTrk) : 1;
+
+  typedef logic [SlotW-1:0] slot_t;
 
   function automatic wr_trk_t onehot_index(logic [NumWrTrk-1:0] onehot);
     wr_trk_t index;
@@ -155,23 +159,28 @@ module iny_wb_issue
     end
   end
 
-  // Opcode and line are read from the register file in the load cycle and held by it while the
-  // request is on offer. A tracker being allocated is not ready, so the read never meets its write.
+  // Opcode and line are read from the bank's register file in the load cycle and held by it while
+  // the request is on offer. A tracker being allocated is not ready, so the read never meets its write.
+  logic [ReqFieldW-1:0] bank_fields[NumBanks];
   logic [ReqFieldW-1:0] req_fields;
 
-  iny_rf_1r1w #(
-      .Depth(NumWrTrk),
-      .Width(ReqFieldW)
-  ) u_req_fields (
-      .clk    (clk),
-      .rd_en  (offer_load),
-      .rd_addr(issue_idx),
-      .rd_data(req_fields),
-      .wr_en  (alloc_valid),
-      .wr_addr(alloc_idx),
-      .wr_data({alloc_opcode, alloc_line}),
-      .wr_mask({ReqFieldW{1'b1}})
-  );
+  for (genvar b = 0; b < NumBanks; b++) begin : g_req_fields
+    iny_rf_1r1w #(
+        .Depth(BankTrk),
+        .Width(ReqFieldW)
+    ) u_req_fields (
+        .clk    (clk),
+        .rd_en  (offer_load && (bank_t'(issue_idx) == bank_t'(b))),
+        .rd_addr(slot_t'(issue_idx >> BankW)),
+        .rd_data(bank_fields[b]),
+        .wr_en  (alloc_valid[b]),
+        .wr_addr(slot_t'(alloc_idx[b] >> BankW)),
+        .wr_data({alloc_opcode[b], alloc_line[b]}),
+        .wr_mask({ReqFieldW{1'b1}})
+    );
+  end
+
+  assign req_fields = bank_fields[bank_t'(offer_idx)];
 
   always_ff @(posedge clk) begin
     if (offer_load) begin
@@ -188,11 +197,14 @@ module iny_wb_issue
   end
 
   // READ SELECT
-  // Snoop data goes first. Pulls of trackers named by a snoop this cycle are already masked out.
+  // Snoop data goes first. The picks see registered state only. A pull whose tracker a snoop names
+  // in S3 this cycle still reads the buffer but is not committed, and its arbiter does not advance.
   logic    [ NumWrTrk-1:0] fwd_gnt;
   logic    [ NumWrTrk-1:0] pull_gnt;
   logic                    use_fwd;
   logic                    room;
+  logic                    pick;
+  logic                    read_named;
   logic                    read;
   wr_trk_t                 read_idx;
   logic    [OutCountW-1:0] out_count;
@@ -203,10 +215,18 @@ module iny_wb_issue
 
   assign use_fwd   = (fwd_ready != '0);
   assign room      = ((out_count + OutCountW'(rd_valid_q)) < OutCountW'(OutDepth));
-  assign read      = link_active && room && ((fwd_ready | pull_ready) != '0);
+  assign pick      = link_active && room && ((fwd_ready | pull_ready) != '0);
+  assign read_idx  = onehot_index(use_fwd ? fwd_gnt : pull_gnt);
+  assign read      = pick && (use_fwd || !read_named);
   assign fwd_take  = (read && use_fwd) ? fwd_gnt : '0;
   assign pull_take = (read && !use_fwd) ? pull_gnt : '0;
-  assign read_idx  = onehot_index(use_fwd ? fwd_gnt : pull_gnt);
+
+  always_comb begin
+    read_named = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (snoop_valid[b] && (snoop_idx[b] == read_idx)) read_named = 1'b1;
+    end
+  end
 
   iny_rr_arb #(
       .Width(NumWrTrk)
@@ -254,7 +274,7 @@ module iny_wb_issue
       .Width(BufW)
   ) u_buffer (
       .clk    (clk),
-      .rd_en  (read),
+      .rd_en  (pick),
       .rd_addr(read_idx),
       .rd_data(buf_rd_data),
       .wr_en  (buf_wr_valid),

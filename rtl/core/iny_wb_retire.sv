@@ -4,17 +4,18 @@ module iny_wb_retire
 (
     input logic clk,
     input logic rst_n,
-    input logic abort,
+    input logic abort,  // registered link abort
+    input logic link_active,
 
     // fields written at allocation and at binding
-    input logic       alloc_valid,
-    input wr_trk_t    alloc_idx,
-    input line_addr_t alloc_line,
-    input port_t      alloc_port,
-    input burst_t     alloc_burst,
-    input logic       bind_valid,
-    input wr_trk_t    bind_idx,
-    input wr_cqid_t   bind_cqid,
+    input logic       [NumBanks-1:0] alloc_valid,
+    input wr_trk_t                   alloc_idx  [NumBanks],
+    input line_addr_t                alloc_line [NumBanks],
+    input port_t                     alloc_port [NumBanks],
+    input burst_t                    alloc_burst[NumBanks],
+    input logic                      bind_valid,
+    input wr_trk_t                   bind_idx,
+    input wr_cqid_t                  bind_cqid,
 
     // tracker state
     input  logic [NumWrTrk-1:0] done,
@@ -56,12 +57,15 @@ module iny_wb_retire
   localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
   localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
   localparam int unsigned FieldW = LineAddrW + PortW + BurstW;
+  localparam int unsigned BankTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
+  localparam int unsigned SlotW = (BankTrk > 1) ? $clog2(BankTrk) : 1;
 
   typedef logic [LaneTrk-1:0] lane_vec_t;
   typedef logic [LaneTrkW-1:0] lane_slot_t;
+  typedef logic [SlotW-1:0] slot_t;
 
-  if (NumWrTrk % NumLanes != 0) begin : g_bad_size
-    $error("iny_wb_retire needs an even number of write trackers");
+  if ((NumWrTrk % NumLanes != 0) || (NumBanks % NumLanes != 0)) begin : g_bad_size
+    $error("iny_wb_retire needs an even number of write trackers and banks");
   end
 
   // Lane l serves the trackers whose index is l modulo two.
@@ -85,7 +89,7 @@ module iny_wb_retire
   // RETIRE LANES
   // A lane either retires a tracker or answers the AXI write of a timed-out one, and a tracker
   // ready to retire goes first. Timeouts and the dirty-lost retirements of an abort wait for room
-  // in the error queue.
+  // in the error queue. The picks see registered state only.
   logic       [NumWrTrk-1:0] retire_req;
   logic       [NumWrTrk-1:0] timeout_req;
   logic       [NumWrTrk-1:0] lane_req;
@@ -138,24 +142,37 @@ module iny_wb_retire
 
   // LANE FIELDS
   // Read at the lane's pick and used one cycle later, when the completion and the error event go
-  // out. Each lane keeps its own copy of the allocation fields and of the bound CQID.
-  logic     [FieldW-1:0] lane_fields[NumLanes];
-  wr_cqid_t              lane_cqid  [NumLanes];
+  // out. Lane l serves banks l and l + 2, and each bank writes its own register file of allocation
+  // fields. The bound CQID has one writer, so each lane keeps one copy.
+  logic     [  FieldW-1:0] bank_fields                                                [NumBanks];
+  logic     [  FieldW-1:0] lane_fields                                                [NumLanes];
+  wr_cqid_t                lane_cqid                                                  [NumLanes];
+  logic     [NumLanes-1:0] lane_high_q;  // lane pick is in the upper bank of the lane
 
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fields
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_fields
+    localparam int unsigned Lane = b % NumLanes;
+
     iny_rf_1r1w #(
-        .Depth(LaneTrk),
+        .Depth(BankTrk),
         .Width(FieldW)
     ) u_fields (
         .clk    (clk),
-        .rd_en  (lane_valid[lane]),
-        .rd_addr(lane_slot[lane]),
-        .rd_data(lane_fields[lane]),
-        .wr_en  (alloc_valid && (alloc_idx[0] == 1'(lane))),
-        .wr_addr(lane_slot_t'(alloc_idx >> 1)),
-        .wr_data({alloc_line, alloc_port, alloc_burst}),
+        .rd_en  (lane_valid[Lane] && (lane_slot[Lane][0] == 1'(b / NumLanes))),
+        .rd_addr(slot_t'(lane_slot[Lane] >> 1)),
+        .rd_data(bank_fields[b]),
+        .wr_en  (alloc_valid[b]),
+        .wr_addr(slot_t'(alloc_idx[b] >> BankW)),
+        .wr_data({alloc_line[b], alloc_port[b], alloc_burst[b]}),
         .wr_mask({FieldW{1'b1}})
     );
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fields
+    always_ff @(posedge clk) begin
+      if (lane_valid[lane]) lane_high_q[lane] <= lane_slot[lane][0];
+    end
+
+    assign lane_fields[lane] = bank_fields[lane_high_q[lane]?(lane+NumLanes) : lane];
 
     // A timeout can read the slot being bound in the same cycle, and then uses no CQID.
     iny_rf_1r1w #(
@@ -174,7 +191,9 @@ module iny_wb_retire
   end
 
   // COMPLETIONS AND CQID RETURN
-  // An orphan retires without a completion because its timeout already answered the write.
+  // An orphan retires without a completion because its timeout already answered the write. The pick
+  // sees the abort a cycle late, so a retirement in the first cycle of recovery takes its error
+  // from the live link state.
   logic [NumLanes-1:0] cmpl_valid_q;
   logic [NumLanes-1:0] release_q;
   logic [NumLanes-1:0] cmpl_error_q;
@@ -187,14 +206,14 @@ module iny_wb_retire
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         cmpl_valid_q[lane] <= lane_valid[lane] && pick_complete[lane] && (lane_timeout[lane] || !pick_orphaned[lane]);
-        release_q[lane]    <= lane_retire[lane] && pick_bound[lane];
+        release_q[lane] <= lane_retire[lane] && pick_bound[lane];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      cmpl_error_q[lane] <= pick_error[lane] || abort || lane_timeout[lane];
+      cmpl_error_q[lane] <= pick_error[lane] || abort || !link_active || lane_timeout[lane];
       cmpl_weak_q[lane]  <= pick_weak[lane];
     end
   end
@@ -210,38 +229,48 @@ module iny_wb_retire
   end
 
   // ANSWER LINES
-  // The line of an answer that logs is read here and joins its event one cycle later.
-  line_addr_t answer_line[NumLanes];
+  // The line of an answer that logs is read here and joins its event one cycle later. Each answer
+  // lane keeps a copy per bank.
+  line_addr_t answer_line     [NumLanes];
+  line_addr_t answer_bank_line[NumLanes] [NumBanks];
+  bank_t      answer_bank_q   [NumLanes];
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_answer_line
-    iny_rf_1r1w #(
-        .Depth(NumWrTrk),
-        .Width(LineAddrW)
-    ) u_line (
-        .clk    (clk),
-        .rd_en  (answer_log[lane]),
-        .rd_addr(answer_idx[lane]),
-        .rd_data(answer_line[lane]),
-        .wr_en  (alloc_valid),
-        .wr_addr(alloc_idx),
-        .wr_data(alloc_line),
-        .wr_mask({LineAddrW{1'b1}})
-    );
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      iny_rf_1r1w #(
+          .Depth(BankTrk),
+          .Width(LineAddrW)
+      ) u_line (
+          .clk    (clk),
+          .rd_en  (answer_log[lane] && (bank_t'(answer_idx[lane]) == bank_t'(b))),
+          .rd_addr(slot_t'(answer_idx[lane] >> BankW)),
+          .rd_data(answer_bank_line[lane][b]),
+          .wr_en  (alloc_valid[b]),
+          .wr_addr(slot_t'(alloc_idx[b] >> BankW)),
+          .wr_data(alloc_line[b]),
+          .wr_mask({LineAddrW{1'b1}})
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (answer_log[lane]) answer_bank_q[lane] <= bank_t'(answer_idx[lane]);
+    end
+
+    assign answer_line[lane] = answer_bank_line[lane][answer_bank_q[lane]];
   end
 
   // EVENT STAGE
   // Events wait one cycle here for their line. Room is checked against the queue and this stage
   // together, so a staged event always finds a slot.
-  logic       [  ErrPushes-1:0] stage_push;
-  err_class_e                   stage_class                                                  [ErrPushes];
-  cqid_t                        stage_tag                                                    [ErrPushes];
-  logic       [  ErrPushes-1:0] stage_tag_cqid;  // tag is the CQID read with the lane fields
-  logic       [StageCountW-1:0] stage_count;
-  logic       [  ErrCountW-1:0] err_count;
-  logic       [  ErrPushes-1:0] stage_next;
+  logic [ErrPushes-1:0] stage_push;
+  err_class_e stage_class[ErrPushes];
+  cqid_t stage_tag[ErrPushes];
+  logic [ErrPushes-1:0] stage_tag_cqid;  // tag is the CQID read with the lane fields
+  logic [StageCountW-1:0] stage_count;
+  logic [ErrCountW-1:0] err_count;
+  logic [ErrPushes-1:0] stage_next;
 
   assign stage_count = StageCountW'($countones(stage_push));
-  assign err_room_retire = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - ErrPushes));
   assign err_room_answer = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - 2));
   assign answer_log_drop = answer_log & ~{NumLanes{err_room_answer}};
 
@@ -293,15 +322,23 @@ module iny_wb_retire
 
   assign err_pop = (err_count != '0);
 
+  // The retire lanes see the room a cycle late. The staged events of that cycle are not known yet,
+  // so all four possible pushes are reserved for them on top of the four of the cycle itself.
+  logic [ErrCountW-1:0] err_count_next;
+
+  assign err_count_next = err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_rd_ptr <= '0;
-      err_wr_ptr <= '0;
-      err_count  <= '0;
+      err_rd_ptr      <= '0;
+      err_wr_ptr      <= '0;
+      err_count       <= '0;
+      err_room_retire <= 1'b1;
     end else begin
-      err_rd_ptr <= err_rd_ptr + ErrPtrW'(err_pop);
-      err_wr_ptr <= err_wr_ptr + ErrPtrW'(stage_count);
-      err_count  <= err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
+      err_rd_ptr      <= err_rd_ptr + ErrPtrW'(err_pop);
+      err_wr_ptr      <= err_wr_ptr + ErrPtrW'(stage_count);
+      err_count       <= err_count_next;
+      err_room_retire <= (err_count_next <= ErrCountW'(ErrDepth - 2 * ErrPushes));
     end
   end
 

@@ -1,0 +1,212 @@
+// Write-tracker entries allocated ahead into the bank registers, weak slots and the link abort.
+module iny_wb_alloc
+  import iny_pkg::*;
+#(
+    parameter int unsigned WeakCountW = WrTrkW + 2
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            link_active,
+    input logic [WrTrkW:0] weak_write_cap,
+
+    // bank registers
+    input  logic    [NumBanks-1:0] held_write_valid,
+    input  logic    [NumBanks-1:0] held_victim_valid,
+    output logic    [NumBanks-1:0] refill_write,
+    output logic    [NumBanks-1:0] refill_victim,
+    output wr_trk_t                refill_idx       [NumBanks],
+    output logic                   held_drop,
+
+    // S3 allocations and returns
+    input logic    [NumBanks-1:0] alloc_valid,
+    input wr_trk_t                alloc_idx   [NumBanks],
+    input logic    [NumBanks-1:0] alloc_weak,
+    input logic    [NumBanks-1:0] return_valid,
+    input wr_trk_t                return_idx  [NumBanks],
+
+    // weak slots
+    input  logic [NumBanks-1:0] weak_want,
+    input  logic [NumBanks-1:0] weak_slot_valid,
+    output logic [NumBanks-1:0] weak_grant,
+    output logic                weak_recall,
+    input  logic [NumBanks-1:0] weak_return,
+    input  logic [         1:0] weak_retire,
+
+    // entry state
+    input  logic [  NumWrTrk-1:0] retire,
+    input  logic [  NumWrTrk-1:0] weak_write,
+    output logic [  NumWrTrk-1:0] alloc_hit,
+    output logic [  NumWrTrk-1:0] held,
+    output logic [  NumWrTrk-1:0] free,
+    output logic                  abort,
+    output logic [WeakCountW-1:0] slots_out,
+    output logic [WeakCountW-1:0] weak_busy
+);
+
+  localparam int unsigned BankTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
+  // Weak writes of one bank keep the bank's share of the spare trackers free for its victims.
+  localparam int unsigned BankSpare = (NumWrTrk - NumWrCqid) / NumBanks;
+  localparam int unsigned BankWeakMax = (BankTrk > BankSpare + 1) ? (BankTrk - BankSpare) : 1;
+
+  typedef logic [NumWrTrk-1:0] trk_vec_t;
+  typedef logic [BankTrk-1:0] bank_vec_t;
+  typedef logic [WeakCountW-1:0] weak_count_t;
+
+  // LINK ABORT
+  // The abort is taken a cycle after the link state, so no pick in the unit starts at the
+  // maintenance unit's state register.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort     <= 1'b1;
+      held_drop <= 1'b0;
+    end else begin
+      abort     <= !link_active;
+      held_drop <= !link_active && !abort;
+    end
+  end
+
+  // REFILL
+  // Entry i belongs to bank i modulo four for its whole life, so each bank refills from its own
+  // quarter of the free vector and writes its own quarter of every allocation array.
+  logic [NumBanks-1:0] prefer_victim;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_refill
+    bank_vec_t candidate;
+    wr_trk_t   pick;
+    logic      any;
+    logic      both_empty;
+
+    always_comb begin
+      candidate = '0;
+      for (int s = 0; s < BankTrk; s++) begin
+        if (s * NumBanks + b < NumWrTrk) candidate[s] = free[s*NumBanks+b];
+      end
+      pick = wr_trk_t'(b);
+      for (int s = BankTrk - 1; s >= 0; s--) begin
+        if (candidate[s]) pick = wr_trk_t'(s * NumBanks + b);
+      end
+    end
+
+    assign any = (candidate != '0) && !abort;
+    assign both_empty = !held_write_valid[b] && !held_victim_valid[b];
+    assign refill_victim[b] = any && !held_victim_valid[b] && (held_write_valid[b] || prefer_victim[b]);
+    assign refill_write[b] = any && !held_write_valid[b] && !refill_victim[b];
+    assign refill_idx[b] = pick;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        prefer_victim[b] <= 1'b1;
+      end else if (both_empty && any) begin
+        prefer_victim[b] <= !refill_victim[b];
+      end
+    end
+  end
+
+  // HELD AND FREE
+  trk_vec_t refilled;
+  trk_vec_t returned;
+
+  always_comb begin
+    refilled = '0;
+    returned = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (refill_write[b] || refill_victim[b]) refilled[refill_idx[b]] = 1'b1;
+      if (return_valid[b]) returned[return_idx[b]] = 1'b1;
+    end
+    for (int i = 0; i < NumWrTrk; i++) begin
+      alloc_hit[i] = alloc_valid[i%NumBanks] && (alloc_idx[i%NumBanks] == wr_trk_t'(i));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+      free <= '1;
+    end else if (held_drop) begin
+      held <= '0;
+      free <= free | held | retire;
+    end else begin
+      held <= (held | refilled) & ~alloc_hit & ~returned;
+      free <= (free & ~refilled) | returned | retire;
+    end
+  end
+
+  // WEAK SLOTS
+  // Slots out and weak trackers busy are counted apart, in total against the cap and per bank
+  // against the bank's share. A slot that its write consumes moves from one count to the other on
+  // the same edge.
+  logic        [NumBanks-1:0] weak_eligible;
+  logic        [NumBanks-1:0] bank_room;
+  logic                       weak_room;
+  weak_count_t                consumed;
+  weak_count_t                returned_slots;
+  weak_count_t                bank_slots       [NumBanks];
+  weak_count_t                bank_weak_busy   [NumBanks];
+  logic        [NumBanks-1:0] bank_weak_retire;
+  logic        [    WrTrkW:0] cap_q;
+
+  always_comb begin
+    bank_weak_retire = '0;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (retire[i] && weak_write[i]) bank_weak_retire[i%NumBanks] = 1'b1;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_room[b] = (bank_slots[b] + bank_weak_busy[b]) < weak_count_t'(BankWeakMax);
+    end
+  end
+
+  assign weak_room = (slots_out + weak_busy) < weak_count_t'(weak_write_cap);
+  assign weak_eligible = (weak_room && !abort) ? (weak_want & ~weak_slot_valid & bank_room) : '0;
+  assign consumed = weak_count_t'($countones(alloc_valid & alloc_weak));
+  assign returned_slots = weak_count_t'($countones(weak_return));
+
+  iny_rr_arb #(
+      .Width(NumBanks)
+  ) u_weak_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(weak_eligible),
+      .advance(1'b1),
+      .grant  (weak_grant)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slots_out <= '0;
+      weak_busy <= '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        bank_slots[b]     <= '0;
+        bank_weak_busy[b] <= '0;
+      end
+    end else begin
+      if (held_drop) begin
+        slots_out <= '0;
+      end else begin
+        slots_out <= slots_out + weak_count_t'(weak_grant != '0) - returned_slots - consumed;
+      end
+      weak_busy <= weak_busy + consumed - weak_count_t'(weak_retire[0]) - weak_count_t'(weak_retire[1]);
+      for (int b = 0; b < NumBanks; b++) begin
+        if (held_drop) begin
+          bank_slots[b] <= '0;
+        end else begin
+          bank_slots[b] <= bank_slots[b] + weak_count_t'(weak_grant[b]) - weak_count_t'(weak_return[b]) -
+              weak_count_t'(alloc_valid[b] && alloc_weak[b]);
+        end
+        bank_weak_busy[b] <= bank_weak_busy[b] + weak_count_t'(alloc_valid[b] && alloc_weak[b]) -
+            weak_count_t'(bank_weak_retire[b]);
+      end
+    end
+  end
+
+  // A new cap recalls the unclaimed slots, and the banks ask again under it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_q       <= '0;
+      weak_recall <= 1'b0;
+    end else begin
+      cap_q       <= weak_write_cap;
+      weak_recall <= (weak_write_cap != cap_q);
+    end
+  end
+
+endmodule
