@@ -320,10 +320,11 @@ Trackers and CQIDs
      - CacheFlushed
 
 A CQID stays reserved from its request until its last H2D message or link recovery, so a late message never reaches a
-reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. At most
-one write tracker is allocated per cycle across the four banks, granted in S2 and used in S3. Weak writes hold at
-most ``WEAK_WRITE_CAP`` write trackers so that evictions keep most of them. Write trackers outnumber write CQIDs, and
-a write tracker is bound to a CQID only when its request is issued (see `Write trackers`_).
+reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. Each
+bank allocates its write trackers from entries it already holds, so the four banks can allocate one each in the same
+cycle and no S3 decision waits for another bank. Weak writes hold at most ``WEAK_WRITE_CAP`` write trackers, counted
+with the weak slots handed to the banks, so that evictions keep most of them. Write trackers outnumber write CQIDs,
+and a write tracker is bound to a CQID only when its request is issued (see `Write trackers`_).
 
 A retired read tracker can be allocated again before the data bank has read its fill entry for the install. Its new
 request then waits in the bank's request queue until that read has happened, so H2D Data for the new use can never
@@ -342,7 +343,60 @@ Write trackers
 --------------
 
 A write tracker is allocated in S3 and takes its line from the data array or the port write buffer, as before the
-CQID is known. ``iny_wb`` keeps a free vector of the 64 write CQIDs. The issue stage loads a request with the lowest
+CQID is known. The entry it uses was handed to the bank ahead of time.
+
+We partition the 80 entries by bank: entry i belongs to bank i modulo 4 for its whole life, 20 per bank. Each bank
+has two registers, the write register that S0 claims for a weak or strong write, and the victim register that S3
+takes for an eviction. ``iny_wb`` refills an empty register from its own quarter of a registered free vector, lowest
+entry first, one refill per bank per cycle, alternating between the two registers when both are empty. An entry in a
+register, or claimed by an op in S1 to S3, is held. A held entry is marked in neither ``busy`` nor the free vector,
+holds no line, matches no lookup, does not age, and is not seen by the flush and idle checks. S3 either allocates a
+held entry (``alloc_valid``) or gives a claimed one back (``return_valid``), and the entry is free in the next
+cycle. An entry that retires in cycle c is likewise free in c+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - entry
+     - weak count
+   * - refill of a bank register
+     - free to held
+     -
+   * - S3 allocation
+     - held to busy
+     - a weak write moves its slot to the weak trackers
+   * - S3 return
+     - held to free
+     - a returned slot leaves slots out
+   * - retirement
+     - busy to free
+     - a weak tracker leaves the weak trackers
+   * - ``held_drop``
+     - every held entry to free
+     - slots out to 0
+
+The partition gives every array written at allocation one write per bank per cycle with no steering. The line
+CAM, the opcode and the state flags are flops written per entry from the bank that owns it, and each register-file
+copy of an allocation field is split into four 20-entry files, one per bank. The alternative, flops with a write
+port per bank, would have turned every register-file copy into flops behind a 4-to-1 write mux and an 80-to-1
+read mux. The cost of the partition is that a bank can never use more than its 20 entries. A line hash spreads
+streams over the banks, and ``stream_rd_bw`` and ``mixed_bw`` keep their figures (see the table in the README).
+
+Weak writes are admitted through slots. ``iny_wb`` counts the slots out (granted and not yet consumed or returned)
+and the weak trackers busy, in total and per bank. A bank raises ``weak_want`` while it has a weak write to offer
+and holds no slot, and ``iny_wb`` grants one slot per cycle, round robin, to a bank whose slot register is empty,
+while slots out plus weak trackers are below ``WEAK_WRITE_CAP`` and the bank's own slots and weak trackers are
+below 16. The per-bank limit leaves every bank its share of the 16 spare trackers, so a weak stream that folds onto
+one bank cannot take the entries its victims need. A slot is consumed when its weak write allocates in S3, so the
+sum changes only by grants, returns and retirements. A write of ``WEAK_WRITE_CAP`` pulses ``weak_recall`` one
+cycle later, and the banks give back their unclaimed slots and ask again under the new cap.
+
+At a link-down ``iny_wb`` takes the abort from its own register, one cycle after ``link_active`` falls, and pulses
+``held_drop`` in the first cycle of it. The banks clear their registers and slot and drop their claims, and
+``iny_wb`` frees every held entry and zeroes slots out. No refill or grant is made while the abort lasts.
+
+``iny_wb`` keeps a free vector of the 64 write CQIDs. The issue stage loads a request with the lowest
 free CQID that is not already on offer, and the CQID is bound to the tracker in the cycle the D2H scheduler takes the
 request. An offer that a snoop cancels leaves its CQID free. Binding writes the CQID into the tracker's register-file
 entry and into the write CQID table of ``iny_h2d_in``. Retirement reads the bound CQID from the register file, and
@@ -374,15 +428,17 @@ data, and still issues its request once a CQID is free. This covers the case of 
 writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
 after one timeout instead of parking for ever.
 
-``iny_wb`` only connects four modules, each laid out as a unit of its own:
+``iny_wb`` only connects five modules, each laid out as a unit of its own:
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
+   * - ``iny_wb_alloc``
+     - held and free vectors, bank register refill, weak slots and their counts, the registered link abort
    * - ``iny_wb_entry``
-     - tracker state flags, allocation grant, host answer decode, snoop actions, ages and the weak-write count
+     - tracker state flags, host answer decode, snoop actions and ages
    * - ``iny_wb_cam``
      - the line of every tracker and the lookup CAM of the four banks
    * - ``iny_wb_issue``
@@ -391,19 +447,29 @@ after one timeout instead of parking for ever.
      - the two retire lanes, timeout answers, completions, CQID return and the error queue
 
 The modules exchange their signals unregistered, so the cycle behaviour is that of a single unit. Paths that cross
-modules (ready vectors into the issue and retire arbiters and their takes back into the tracker state) are timed
-whole only by the block synthesis.
+modules are timed whole only by the block synthesis. Every pick inside the unit starts from registers: the refill
+picks from the registered free vector, the retire lanes from the tracker flags, the registered abort and a
+registered error-queue room, and the pull, snoop-data and issue arbiters from the tracker flags. A snoop that names
+a tracker in S3 still holds back its request and its pull commit in the same cycle, as a mask on the picked index
+after the arbiter. A pull held back that way has already read the buffer row and is read again later.
 
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
-answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader, written
-at allocation or binding and read one cycle ahead of use: the opcode and line of the offered request, the completion
-port and burst, the bound CQID and the line logged by each retire lane, and the line logged by each answer lane.
-Lane 0 serves the even trackers and lane 1 the odd ones, so each lane reads a register file half as deep.
+answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader and bank,
+written at allocation or binding and read one cycle ahead of use: the opcode and line of the offered request, the
+completion port and burst and the line logged by each retire lane, and the line logged by each answer lane. Lane 0
+serves the even trackers (banks 0 and 2) and lane 1 the odd ones (banks 1 and 3). The bound CQID has one writer and
+stays in one 40-entry copy per lane.
 
-Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events
-enter the unit's error queue, which drains one event a cycle, and a lane offers a timeout only while the queue has
-room. When many trackers time out on one tick the answers therefore leave at about one a cycle (80 in 69 cycles in
-``wr_timeout_bulk``), within the two cycles per tracker that the interface specification allows.
+Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events enter the unit's error
+queue, which drains one event a cycle, and a lane offers a timeout only while the queue has room. The room is
+registered, so it is judged on the count of the cycle before and leaves space for the four events that can be
+staged meanwhile, which makes it 8 of the 16 entries. When many trackers time out on one tick the answers therefore
+leave at about one a cycle, within the two cycles per tracker that the interface specification allows. A retirement
+in the first cycle of recovery, which the registered abort does not see yet, takes its SLVERR from the live link
+state.
+
+GO_WritePull_Drop is an answer of CleanEvict alone. On any other write tracker the decode logs it as ILLEGAL_DROP
+with the tracker's line and changes nothing, and the tracker completes on a later legal answer or times out.
 
 Flows
 -----
@@ -567,7 +633,9 @@ Budgets
 - Write trackers: 64 trackers over a write round trip of 200 to 900 ns give at most 0.67 lines per cycle of D2H write
   data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
   neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
-  cycle. Both are known issues.
+  cycle. Both are known issues. The banks hold up to 16 of the 80 entries (two registers and up to two claims each),
+  so under a full write load the spare entries that let an evict wait for a CQID are used up and the 64 CQIDs and the
+  64 usable entries bound the same figure.
 - Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A snoop then
   waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the install of its
   own line and at most three for the tag-half hold. S3 never stalls, because data-queue credits are taken in S0.

@@ -1558,7 +1558,11 @@ Register map
      - [6:0]
      - RW, 32
      - ``CAP``. Most write trackers held by weak writes (WOWrInv, WOWrInvF)
-       at once. 0 acts as 1 and values above 64 act as 64.
+       at once. 0 acts as 1 and values above 64 act as 64. A write applies
+       to weak writes that enter a bank pipeline from the third cycle after
+       its access phase, so weak writes already in a pipeline can still take
+       trackers above a lowered cap. The weak writes of one bank hold at most
+       16 write trackers whatever the cap.
    * - 0x010
      - ORDERED_ID0
      - [15:0]
