@@ -1561,8 +1561,7 @@ Register map
        at once. 0 acts as 1 and values above 64 act as 64. A write applies
        to weak writes that enter a bank pipeline from the third cycle after
        its access phase, so weak writes already in a pipeline can still take
-       trackers above a lowered cap. The weak writes of one bank hold at most
-       16 write trackers whatever the cap.
+       trackers above a lowered cap.
    * - 0x010
      - ORDERED_ID0
      - [15:0]

@@ -213,10 +213,14 @@ module iny_wb_formal
   end
 
   assign live = started && rst_n;
+  logic buf_alloc_data;  // the buffer write is for an entry allocated in this cycle with data
+
   always_comb begin
     alloc_hit = '0;
+    buf_alloc_data = 1'b0;
     for (int b = 0; b < NumBanks; b++) begin
       if (alloc_valid[b]) alloc_hit[alloc_idx[b]] = 1'b1;
+      if (alloc_valid[b] && (alloc_idx[b] == buf_idx) && alloc[b].has_data) buf_alloc_data = 1'b1;
     end
   end
 
@@ -462,8 +466,7 @@ module iny_wb_formal
           (32'(snoop_idx[1]) < NumWrTrk) && (32'(snoop_idx[2]) < NumWrTrk) && (32'(snoop_idx[3]) < NumWrTrk));
 
       buf_write_owed :
-      assume (!buf_valid || ((alloc_hit[buf_idx] && alloc[bank_t'(buf_idx)].has_data) ||
-          (hist_busy[buf_idx] && hist_expects[buf_idx] && !hist_written[buf_idx])));
+      assume (!buf_valid || buf_alloc_data || (hist_busy[buf_idx] && hist_expects[buf_idx] && !hist_written[buf_idx]));
 
       // Two-lane channels: lane 1 only with lane 0
       rsp_lane_order : assume (!rsp_valid[1] || rsp_valid[0]);

@@ -9,6 +9,7 @@ module iny_wb_chk
     input wr_trk_t                  alloc_idx      [NumBanks],
     input logic      [NumBanks-1:0] alloc_weak,
     input logic      [NumWrTrk-1:0] alloc_hit,
+    input bank_t                    owner          [NumWrTrk],
     input logic      [NumBanks-1:0] snoop_valid,
     input wr_trk_t                  snoop_idx      [NumBanks],
     input logic      [NumBanks-1:0] snoop_take_data,
@@ -159,27 +160,32 @@ module iny_wb_chk
   end
 
   // ALLOCATION
-  // Entry i belongs to bank i modulo four, and every array written at allocation has one write
-  // port per bank quarter.
-  logic [NumWrTrk-1:0] quarter[NumBanks];
+  // Every array written at allocation has one write port per bank, selected for each entry by the
+  // bank that holds it. No entry may be named by two banks in a cycle, and each allocation must
+  // reach the entry through its owner's port.
+  logic [NumWrTrk-1:0] alloc_named;
+  logic [NumWrTrk-1:0] alloc_named_twice;
 
   always_comb begin
-    for (int q = 0; q < NumBanks; q++) begin
-      for (int i = 0; i < NumWrTrk; i++) begin
-        quarter[q][i] = (i % NumBanks == q);
+    alloc_named       = '0;
+    alloc_named_twice = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (alloc_valid[b]) begin
+        alloc_named_twice[alloc_idx[b]] = alloc_named[alloc_idx[b]];
+        alloc_named[alloc_idx[b]] = 1'b1;
       end
     end
   end
 
-  for (genvar q = 0; q < NumBanks; q++) begin : g_quarter
-    a_array_write_ports :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(alloc_hit & quarter[q]) <= 1);
+  a_array_write_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_named_twice == '0);
 
-    a_alloc_own_quarter :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[q] |-> quarter[q][alloc_idx[q]]);
+  for (genvar b = 0; b < NumBanks; b++) begin : g_alloc
+    a_alloc_through_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[b] |-> (owner[alloc_idx[b]] == bank_t'(b)));
 
     a_alloc_free :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[q] |-> !busy[alloc_idx[q]]);
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[b] |-> !busy[alloc_idx[b]]);
   end
 
   a_alloc_written :
@@ -249,7 +255,7 @@ module iny_wb_chk
 
     a_refill_free :
     assert property (@(posedge clk) disable iff (!rst_n) (refill_write[b] || refill_victim[b]) |->
-                     free[refill_idx[b]] && quarter[b][refill_idx[b]]);
+                     free[refill_idx[b]]);
 
     a_refill_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -628,6 +634,7 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .alloc_idx        (alloc_idx),
     .alloc_weak       (alloc_weak),
     .alloc_hit        (alloc_hit),
+    .owner            (owner),
     .snoop_valid      (wt.snoop_valid),
     .snoop_idx        (wt.snoop_idx),
     .snoop_take_data  (wt.snoop_take_data),

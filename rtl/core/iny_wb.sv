@@ -21,29 +21,24 @@ module iny_wb
   typedef logic [NumWrTrk-1:0] trk_vec_t;
 
   // ENTRIES HELD BY THE BANKS
-  trk_vec_t                     alloc_hit;
-  trk_vec_t                     retire;
-  trk_vec_t                     weak_write;
-  trk_vec_t                     held;
-  trk_vec_t                     free;
-  logic                         abort;
-  logic        [           1:0] weak_retire;
-  logic        [  NumBanks-1:0] alloc_weak;
-  wr_trk_t                      alloc_idx   [NumBanks];
-  d2h_req_op_e                  alloc_opcode[NumBanks];
-  line_addr_t                   alloc_line  [NumBanks];
-  port_t                        alloc_port  [NumBanks];
-  burst_t                       alloc_burst [NumBanks];
-  logic        [WeakCountW-1:0] slots_out;
-  logic        [WeakCountW-1:0] weak_busy;
+  trk_vec_t                    alloc_hit;
+  trk_vec_t                    retire;
+  trk_vec_t                    weak_write;
+  trk_vec_t                    held;
+  trk_vec_t                    free;
+  logic                        abort;
+  logic       [           1:0] weak_retire;
+  logic       [  NumBanks-1:0] alloc_weak;
+  wr_trk_t                     alloc_idx   [NumBanks];
+  line_addr_t                  alloc_line  [NumBanks];
+  bank_t                       owner       [NumWrTrk];
+  logic       [WeakCountW-1:0] slots_out;
+  logic       [WeakCountW-1:0] weak_busy;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_alloc
-    assign alloc_weak[b]   = wt.alloc[b].weak_write;
-    assign alloc_idx[b]    = wt.alloc_idx[b];
-    assign alloc_opcode[b] = wt.alloc[b].opcode;
-    assign alloc_line[b]   = wt.alloc[b].line;
-    assign alloc_port[b]   = wt.alloc[b].port;
-    assign alloc_burst[b]  = wt.alloc[b].burst;
+    assign alloc_weak[b] = wt.alloc[b].weak_write;
+    assign alloc_idx[b]  = wt.alloc_idx[b];
+    assign alloc_line[b] = wt.alloc[b].line;
   end
 
   iny_wb_alloc #(
@@ -71,8 +66,8 @@ module iny_wb
       .weak_return      (wt.weak_return),
       .weak_retire      (weak_retire),
       .retire           (retire),
-      .weak_write       (weak_write),
       .alloc_hit        (alloc_hit),
+      .owner            (owner),
       .held             (held),
       .free             (free),
       .abort            (abort),
@@ -80,31 +75,43 @@ module iny_wb
       .weak_busy        (weak_busy)
   );
 
+  // FIELD READS
+  logic              req_rd_valid;
+  wr_trk_t           req_rd_idx;
+  d2h_req_op_e       req_opcode;
+  line_addr_t        req_line;
+  logic        [1:0] lane_rd_valid;
+  wr_trk_t           lane_rd_idx    [       2];
+  port_t             lane_port      [       2];
+  burst_t            lane_burst     [       2];
+  line_addr_t        lane_line      [       2];
+  line_addr_t        answer_line    [       2];
+
   // ENTRY TABLE
-  trk_vec_t         busy;
-  trk_vec_t         req_issued;
-  trk_vec_t         pull_committed;
-  trk_vec_t         data_left;
-  trk_vec_t         is_evict;
-  trk_vec_t         is_dirty;
-  trk_vec_t         complete;
-  trk_vec_t         error;
-  trk_vec_t         cancelled;
-  trk_vec_t         orphaned;
-  trk_vec_t         issue_ready;
-  trk_vec_t         fwd_ready;
-  trk_vec_t         pull_ready;
-  uqid_t            pull_uqid      [NumWrTrk];
-  uqid_t            fwd_uqid       [NumWrTrk];
-  trk_vec_t         issue_take;
-  trk_vec_t         fwd_take;
-  trk_vec_t         pull_take;
-  trk_vec_t         done;
-  trk_vec_t         dirty_lost;
-  trk_vec_t         timeout_ready;
-  trk_vec_t         orphan_take;
-  logic       [1:0] answer_log;
-  err_class_e       answer_class   [       2];
+  trk_vec_t          busy;
+  trk_vec_t          req_issued;
+  trk_vec_t          pull_committed;
+  trk_vec_t          data_left;
+  trk_vec_t          is_evict;
+  trk_vec_t          is_dirty;
+  trk_vec_t          complete;
+  trk_vec_t          error;
+  trk_vec_t          cancelled;
+  trk_vec_t          orphaned;
+  trk_vec_t          issue_ready;
+  trk_vec_t          fwd_ready;
+  trk_vec_t          pull_ready;
+  uqid_t             pull_uqid      [NumWrTrk];
+  uqid_t             fwd_uqid       [NumWrTrk];
+  trk_vec_t          issue_take;
+  trk_vec_t          fwd_take;
+  trk_vec_t          pull_take;
+  trk_vec_t          done;
+  trk_vec_t          dirty_lost;
+  trk_vec_t          timeout_ready;
+  trk_vec_t          orphan_take;
+  logic        [1:0] answer_log;
+  err_class_e        answer_class   [       2];
 
   iny_wb_entry u_entry (
       .clk            (clk),
@@ -112,7 +119,15 @@ module iny_wb
       .abort          (abort),
       .timeout_tick   (csr.ctrl.timeout_tick),
       .alloc_hit      (alloc_hit),
+      .owner          (owner),
       .alloc          (wt.alloc),
+      .req_rd_valid   (req_rd_valid),
+      .req_rd_idx     (req_rd_idx),
+      .req_opcode     (req_opcode),
+      .lane_rd_valid  (lane_rd_valid),
+      .lane_rd_idx    (lane_rd_idx),
+      .lane_port      (lane_port),
+      .lane_burst     (lane_burst),
       .snoop_valid    (wt.snoop_valid),
       .snoop_idx      (wt.snoop_idx),
       .snoop_cancel   (wt.snoop_cancel),
@@ -156,15 +171,25 @@ module iny_wb
 
   // LINE CAM
   iny_wb_cam u_cam (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_hit   (alloc_hit),
-      .alloc_line  (alloc_line),
-      .busy        (busy),
-      .lookup_valid(wt.lookup_valid),
-      .lookup_line (wt.lookup_line),
-      .match_valid (wt.match_valid),
-      .match_idx   (wt.match_idx)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_hit      (alloc_hit),
+      .owner          (owner),
+      .alloc_line     (alloc_line),
+      .busy           (busy),
+      .req_rd_valid   (req_rd_valid),
+      .req_rd_idx     (req_rd_idx),
+      .req_line       (req_line),
+      .lane_rd_valid  (lane_rd_valid),
+      .lane_rd_idx    (lane_rd_idx),
+      .lane_line      (lane_line),
+      .answer_rd_valid(answer_log),
+      .answer_rd_idx  (h2d_wt.rsp_idx),
+      .answer_line    (answer_line),
+      .lookup_valid   (wt.lookup_valid),
+      .lookup_line    (wt.lookup_line),
+      .match_valid    (wt.match_valid),
+      .match_idx      (wt.match_idx)
   );
 
   // LIVE FLAGS
@@ -188,10 +213,10 @@ module iny_wb
       .clk           (clk),
       .rst_n         (rst_n),
       .link_active   (csr.link_active),
-      .alloc_valid   (wt.alloc_valid),
-      .alloc_idx     (alloc_idx),
-      .alloc_opcode  (alloc_opcode),
-      .alloc_line    (alloc_line),
+      .req_rd_valid  (req_rd_valid),
+      .req_rd_idx    (req_rd_idx),
+      .req_opcode    (req_opcode),
+      .req_line      (req_line),
       .issue_ready   (issue_ready),
       .cancelled     (cancelled),
       .snoop_valid   (wt.snoop_valid),
@@ -244,11 +269,11 @@ module iny_wb
       .rst_n          (rst_n),
       .abort          (abort),
       .link_active    (csr.link_active),
-      .alloc_valid    (wt.alloc_valid),
-      .alloc_idx      (alloc_idx),
-      .alloc_line     (alloc_line),
-      .alloc_port     (alloc_port),
-      .alloc_burst    (alloc_burst),
+      .lane_rd_valid  (lane_rd_valid),
+      .lane_rd_idx    (lane_rd_idx),
+      .lane_line      (lane_line),
+      .lane_port      (lane_port),
+      .lane_burst     (lane_burst),
       .bind_valid     (h2d_wt.bind_valid),
       .bind_idx       (h2d_wt.bind_idx),
       .bind_cqid      (h2d_wt.bind_cqid),
@@ -267,8 +292,8 @@ module iny_wb
       .release_cqid   (release_cqid),
       .answer_log     (answer_log),
       .answer_class   (answer_class),
-      .answer_idx     (h2d_wt.rsp_idx),
       .answer_cqid    (h2d_wt.rsp_cqid),
+      .answer_line    (answer_line),
       .answer_log_drop(answer_log_drop),
       .cmpl_valid     (cmpl_valid),
       .cmpl           (cmpl_out),

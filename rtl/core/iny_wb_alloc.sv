@@ -33,23 +33,20 @@ module iny_wb_alloc
     input  logic [         1:0] weak_retire,
 
     // entry state
-    input  logic [  NumWrTrk-1:0] retire,
-    input  logic [  NumWrTrk-1:0] weak_write,
-    output logic [  NumWrTrk-1:0] alloc_hit,
-    output logic [  NumWrTrk-1:0] held,
-    output logic [  NumWrTrk-1:0] free,
-    output logic                  abort,
-    output logic [WeakCountW-1:0] slots_out,
-    output logic [WeakCountW-1:0] weak_busy
+    input  logic  [  NumWrTrk-1:0] retire,
+    output logic  [  NumWrTrk-1:0] alloc_hit,
+    output bank_t                  owner    [NumWrTrk],
+    output logic  [  NumWrTrk-1:0] held,
+    output logic  [  NumWrTrk-1:0] free,
+    output logic                   abort,
+    output logic  [WeakCountW-1:0] slots_out,
+    output logic  [WeakCountW-1:0] weak_busy
 );
 
-  localparam int unsigned BankTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
-  // Weak writes of one bank keep the bank's share of the spare trackers free for its victims.
-  localparam int unsigned BankSpare = (NumWrTrk - NumWrCqid) / NumBanks;
-  localparam int unsigned BankWeakMax = (BankTrk > BankSpare + 1) ? (BankTrk - BankSpare) : 1;
+  localparam int unsigned QuarterTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
 
   typedef logic [NumWrTrk-1:0] trk_vec_t;
-  typedef logic [BankTrk-1:0] bank_vec_t;
+  typedef logic [QuarterTrk-1:0] quarter_vec_t;
   typedef logic [WeakCountW-1:0] weak_count_t;
 
   // LINK ABORT
@@ -66,24 +63,37 @@ module iny_wb_alloc
   end
 
   // REFILL
-  // Entry i belongs to bank i modulo four for its whole life, so each bank refills from its own
-  // quarter of the free vector and writes its own quarter of every allocation array.
-  logic [NumBanks-1:0] prefer_victim;
+  // Bank b picks from quarter b + turn of the free vector, entries i with i modulo four equal to
+  // that quarter, and the turn advances every cycle. The four picks of a cycle are therefore
+  // distinct without comparing them, and every bank sees every quarter once in four cycles.
+  logic  [NumBanks-1:0] prefer_victim;
+  bank_t                turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn <= '0;
+    end else begin
+      turn <= turn + 1'b1;
+    end
+  end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_refill
-    bank_vec_t candidate;
-    wr_trk_t   pick;
-    logic      any;
-    logic      both_empty;
+    bank_t        quarter;
+    quarter_vec_t candidate;
+    wr_trk_t      pick;
+    logic         any;
+    logic         both_empty;
+
+    assign quarter = bank_t'(b) + turn;
 
     always_comb begin
       candidate = '0;
-      for (int s = 0; s < BankTrk; s++) begin
-        if (s * NumBanks + b < NumWrTrk) candidate[s] = free[s*NumBanks+b];
+      for (int s = 0; s < QuarterTrk; s++) begin
+        if (s * NumBanks + int'(quarter) < NumWrTrk) candidate[s] = free[s*NumBanks+int'(quarter)];
       end
-      pick = wr_trk_t'(b);
-      for (int s = BankTrk - 1; s >= 0; s--) begin
-        if (candidate[s]) pick = wr_trk_t'(s * NumBanks + b);
+      pick = wr_trk_t'(quarter);
+      for (int s = QuarterTrk - 1; s >= 0; s--) begin
+        if (candidate[s]) pick = wr_trk_t'(s * NumBanks + int'(quarter));
       end
     end
 
@@ -114,7 +124,20 @@ module iny_wb_alloc
       if (return_valid[b]) returned[return_idx[b]] = 1'b1;
     end
     for (int i = 0; i < NumWrTrk; i++) begin
-      alloc_hit[i] = alloc_valid[i%NumBanks] && (alloc_idx[i%NumBanks] == wr_trk_t'(i));
+      alloc_hit[i] = alloc_valid[owner[i]] && (alloc_idx[owner[i]] == wr_trk_t'(i));
+    end
+  end
+
+  // OWNER
+  // The bank an entry was refilled into selects the write port of every allocation array for that
+  // entry, a register ahead of the allocation.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NumWrTrk; i++) owner[i] <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (refill_write[b] || refill_victim[b]) owner[refill_idx[b]] <= bank_t'(b);
+      end
     end
   end
 
@@ -132,31 +155,16 @@ module iny_wb_alloc
   end
 
   // WEAK SLOTS
-  // Slots out and weak trackers busy are counted apart, in total against the cap and per bank
-  // against the bank's share. A slot that its write consumes moves from one count to the other on
-  // the same edge.
+  // Slots out and weak trackers busy are counted apart. A slot that its write consumes moves from
+  // one count to the other on the same edge, so the sum changes only by grants, returns and retires.
   logic        [NumBanks-1:0] weak_eligible;
-  logic        [NumBanks-1:0] bank_room;
   logic                       weak_room;
   weak_count_t                consumed;
   weak_count_t                returned_slots;
-  weak_count_t                bank_slots       [NumBanks];
-  weak_count_t                bank_weak_busy   [NumBanks];
-  logic        [NumBanks-1:0] bank_weak_retire;
   logic        [    WrTrkW:0] cap_q;
 
-  always_comb begin
-    bank_weak_retire = '0;
-    for (int i = 0; i < NumWrTrk; i++) begin
-      if (retire[i] && weak_write[i]) bank_weak_retire[i%NumBanks] = 1'b1;
-    end
-    for (int b = 0; b < NumBanks; b++) begin
-      bank_room[b] = (bank_slots[b] + bank_weak_busy[b]) < weak_count_t'(BankWeakMax);
-    end
-  end
-
   assign weak_room = (slots_out + weak_busy) < weak_count_t'(weak_write_cap);
-  assign weak_eligible = (weak_room && !abort) ? (weak_want & ~weak_slot_valid & bank_room) : '0;
+  assign weak_eligible = (weak_room && !abort) ? (weak_want & ~weak_slot_valid) : '0;
   assign consumed = weak_count_t'($countones(alloc_valid & alloc_weak));
   assign returned_slots = weak_count_t'($countones(weak_return));
 
@@ -174,10 +182,6 @@ module iny_wb_alloc
     if (!rst_n) begin
       slots_out <= '0;
       weak_busy <= '0;
-      for (int b = 0; b < NumBanks; b++) begin
-        bank_slots[b]     <= '0;
-        bank_weak_busy[b] <= '0;
-      end
     end else begin
       if (held_drop) begin
         slots_out <= '0;
@@ -185,16 +189,6 @@ module iny_wb_alloc
         slots_out <= slots_out + weak_count_t'(weak_grant != '0) - returned_slots - consumed;
       end
       weak_busy <= weak_busy + consumed - weak_count_t'(weak_retire[0]) - weak_count_t'(weak_retire[1]);
-      for (int b = 0; b < NumBanks; b++) begin
-        if (held_drop) begin
-          bank_slots[b] <= '0;
-        end else begin
-          bank_slots[b] <= bank_slots[b] + weak_count_t'(weak_grant[b]) - weak_count_t'(weak_return[b]) -
-              weak_count_t'(alloc_valid[b] && alloc_weak[b]);
-        end
-        bank_weak_busy[b] <= bank_weak_busy[b] + weak_count_t'(alloc_valid[b] && alloc_weak[b]) -
-            weak_count_t'(bank_weak_retire[b]);
-      end
     end
   end
 

@@ -9,9 +9,19 @@ module iny_wb_entry
     input logic             abort,        // registered link abort
     input logic [TickW-1:0] timeout_tick,
 
-    // allocation from the banks, entry i from bank i modulo four
+    // allocation from the banks, each entry from the bank that holds it
     input logic      [NumWrTrk-1:0] alloc_hit,
+    input bank_t                    owner    [NumWrTrk],
     input wr_alloc_t                alloc    [NumBanks],
+
+    // fields read for the offered request and the retire lanes, registered
+    input  logic              req_rd_valid,
+    input  wr_trk_t           req_rd_idx,
+    output d2h_req_op_e       req_opcode,
+    input  logic        [1:0] lane_rd_valid,
+    input  wr_trk_t           lane_rd_idx  [2],
+    output port_t             lane_port    [2],
+    output burst_t            lane_burst   [2],
 
     // snoop actions
     input logic    [NumBanks-1:0] snoop_valid,
@@ -162,6 +172,7 @@ module iny_wb_entry
   trk_vec_t    timed_out;
   d2h_req_op_e opcode       [NumWrTrk];
   port_t       cmpl_port    [NumWrTrk];
+  burst_t      burst        [NumWrTrk];
 
   // HOST ANSWERS
   // Lane 1 sees the effect of lane 0 when both name one tracker, because the lanes are taken in order.
@@ -261,7 +272,7 @@ module iny_wb_entry
         busy_next[i]           = 1'b1;
         go_seen_next[i]        = 1'b0;
         pull_seen_next[i]      = 1'b0;
-        need_ext_next[i]       = is_weak_op(alloc[i%NumBanks].opcode);
+        need_ext_next[i]       = is_weak_op(alloc[owner[i]].opcode);
         error_next[i]          = 1'b0;
         pull_pending_next[i]   = 1'b0;
         fwd_pending_next[i]    = 1'b0;
@@ -313,11 +324,11 @@ module iny_wb_entry
       timed_out      <= timed_out_next;
       for (int i = 0; i < NumWrTrk; i++) begin
         if (alloc_hit[i]) begin
-          expects_data[i] <= alloc[i%NumBanks].has_data;
-          is_evict[i]     <= is_evict_op(alloc[i%NumBanks].opcode);
-          is_dirty[i]     <= (alloc[i%NumBanks].opcode == D2H_DIRTY_EVICT);
-          complete[i]     <= alloc[i%NumBanks].complete;
-          weak_write[i]   <= alloc[i%NumBanks].weak_write;
+          expects_data[i] <= alloc[owner[i]].has_data;
+          is_evict[i]     <= is_evict_op(alloc[owner[i]].opcode);
+          is_dirty[i]     <= (alloc[owner[i]].opcode == D2H_DIRTY_EVICT);
+          complete[i]     <= alloc[owner[i]].complete;
+          weak_write[i]   <= alloc[owner[i]].weak_write;
         end
       end
     end
@@ -326,8 +337,9 @@ module iny_wb_entry
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumWrTrk; i++) begin
       if (alloc_hit[i]) begin
-        opcode[i]    <= alloc[i%NumBanks].opcode;
-        cmpl_port[i] <= alloc[i%NumBanks].port;
+        opcode[i]    <= alloc[owner[i]].opcode;
+        cmpl_port[i] <= alloc[owner[i]].port;
+        burst[i]     <= alloc[owner[i]].burst;
       end
     end
     for (int lane = 0; lane < 2; lane++) begin
@@ -335,6 +347,17 @@ module iny_wb_entry
     end
     for (int b = 0; b < NumBanks; b++) begin
       if (snoop_valid[b] && snoop_take_data[b]) fwd_uqid[snoop_idx[b]] <= snoop_uqid[b];
+    end
+  end
+
+  // FIELD READS
+  always_ff @(posedge clk) begin
+    if (req_rd_valid) req_opcode <= opcode[req_rd_idx];
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_rd_valid[lane]) begin
+        lane_port[lane]  <= cmpl_port[lane_rd_idx[lane]];
+        lane_burst[lane] <= burst[lane_rd_idx[lane]];
+      end
     end
   end
 

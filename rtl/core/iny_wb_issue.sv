@@ -6,11 +6,11 @@ module iny_wb_issue
     input logic rst_n,
     input logic link_active,
 
-    // request fields, written at allocation
-    input logic        [NumBanks-1:0] alloc_valid,
-    input wr_trk_t                    alloc_idx   [NumBanks],
-    input d2h_req_op_e                alloc_opcode[NumBanks],
-    input line_addr_t                 alloc_line  [NumBanks],
+    // request fields, read from the entry table and the CAM in the load cycle
+    output logic        req_rd_valid,
+    output wr_trk_t     req_rd_idx,
+    input  d2h_req_op_e req_opcode,
+    input  line_addr_t  req_line,
 
     // requests
     input  logic     [NumWrTrk-1:0] issue_ready,
@@ -56,11 +56,6 @@ module iny_wb_issue
   localparam int unsigned BufW = 1 + LineBytes + LineBits;
   localparam int unsigned OutDepth = 4;  // one read in flight plus two cycles to the first pop, and one spare
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned ReqFieldW = $bits(d2h_req_op_e) + LineAddrW;
-  localparam int unsigned BankTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
-  localparam int unsigned SlotW = (BankTrk > 1) ? $clog2(BankTrk) : 1;
-
-  typedef logic [SlotW-1:0] slot_t;
 
   function automatic wr_trk_t onehot_index(logic [NumWrTrk-1:0] onehot);
     wr_trk_t index;
@@ -159,28 +154,10 @@ module iny_wb_issue
     end
   end
 
-  // Opcode and line are read from the bank's register file in the load cycle and held by it while
-  // the request is on offer. A tracker being allocated is not ready, so the read never meets its write.
-  logic [ReqFieldW-1:0] bank_fields[NumBanks];
-  logic [ReqFieldW-1:0] req_fields;
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_req_fields
-    iny_rf_1r1w #(
-        .Depth(BankTrk),
-        .Width(ReqFieldW)
-    ) u_req_fields (
-        .clk    (clk),
-        .rd_en  (offer_load && (bank_t'(issue_idx) == bank_t'(b))),
-        .rd_addr(slot_t'(issue_idx >> BankW)),
-        .rd_data(bank_fields[b]),
-        .wr_en  (alloc_valid[b]),
-        .wr_addr(slot_t'(alloc_idx[b] >> BankW)),
-        .wr_data({alloc_opcode[b], alloc_line[b]}),
-        .wr_mask({ReqFieldW{1'b1}})
-    );
-  end
-
-  assign req_fields = bank_fields[bank_t'(offer_idx)];
+  // Opcode and line are read in the load cycle and held while the request is on offer. A tracker
+  // being allocated is not ready, so the read never meets its write.
+  assign req_rd_valid = offer_load;
+  assign req_rd_idx   = issue_idx;
 
   always_ff @(posedge clk) begin
     if (offer_load) begin
@@ -191,9 +168,9 @@ module iny_wb_issue
 
   always_comb begin
     req        = '0;
-    req.opcode = d2h_req_op_e'(req_fields[LineAddrW+:$bits(d2h_req_op_e)]);
+    req.opcode = req_opcode;
     req.cqid   = wr_cqid(offer_cqid);
-    req.line   = req_fields[LineAddrW-1:0];
+    req.line   = req_line;
   end
 
   // READ SELECT

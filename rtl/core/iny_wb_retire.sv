@@ -7,15 +7,15 @@ module iny_wb_retire
     input logic abort,  // registered link abort
     input logic link_active,
 
-    // fields written at allocation and at binding
-    input logic       [NumBanks-1:0] alloc_valid,
-    input wr_trk_t                   alloc_idx  [NumBanks],
-    input line_addr_t                alloc_line [NumBanks],
-    input port_t                     alloc_port [NumBanks],
-    input burst_t                    alloc_burst[NumBanks],
-    input logic                      bind_valid,
-    input wr_trk_t                   bind_idx,
-    input wr_cqid_t                  bind_cqid,
+    // fields of the lane picks, read from the entry table and the CAM, and the CQID written at binding
+    output logic       [1:0] lane_rd_valid,
+    output wr_trk_t          lane_rd_idx  [2],
+    input  line_addr_t       lane_line    [2],
+    input  port_t            lane_port    [2],
+    input  burst_t           lane_burst   [2],
+    input  logic             bind_valid,
+    input  wr_trk_t          bind_idx,
+    input  wr_cqid_t         bind_cqid,
 
     // tracker state
     input  logic [NumWrTrk-1:0] done,
@@ -37,8 +37,8 @@ module iny_wb_retire
     // host answers to log
     input  logic       [1:0] answer_log,
     input  err_class_e       answer_class   [2],
-    input  wr_trk_t          answer_idx     [2],
     input  wr_cqid_t         answer_cqid    [2],
+    input  line_addr_t       answer_line    [2],
     output logic       [1:0] answer_log_drop,
 
     // completions and error events
@@ -56,16 +56,12 @@ module iny_wb_retire
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
   localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
   localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
-  localparam int unsigned FieldW = LineAddrW + PortW + BurstW;
-  localparam int unsigned BankTrk = (NumWrTrk + NumBanks - 1) / NumBanks;
-  localparam int unsigned SlotW = (BankTrk > 1) ? $clog2(BankTrk) : 1;
 
   typedef logic [LaneTrk-1:0] lane_vec_t;
   typedef logic [LaneTrkW-1:0] lane_slot_t;
-  typedef logic [SlotW-1:0] slot_t;
 
-  if ((NumWrTrk % NumLanes != 0) || (NumBanks % NumLanes != 0)) begin : g_bad_size
-    $error("iny_wb_retire needs an even number of write trackers and banks");
+  if (NumWrTrk % NumLanes != 0) begin : g_bad_size
+    $error("iny_wb_retire needs an even number of write trackers");
   end
 
   // Lane l serves the trackers whose index is l modulo two.
@@ -142,37 +138,12 @@ module iny_wb_retire
 
   // LANE FIELDS
   // Read at the lane's pick and used one cycle later, when the completion and the error event go
-  // out. Lane l serves banks l and l + 2, and each bank writes its own register file of allocation
-  // fields. The bound CQID has one writer, so each lane keeps one copy.
-  logic     [  FieldW-1:0] bank_fields                                                [NumBanks];
-  logic     [  FieldW-1:0] lane_fields                                                [NumLanes];
-  wr_cqid_t                lane_cqid                                                  [NumLanes];
-  logic     [NumLanes-1:0] lane_high_q;  // lane pick is in the upper bank of the lane
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_fields
-    localparam int unsigned Lane = b % NumLanes;
-
-    iny_rf_1r1w #(
-        .Depth(BankTrk),
-        .Width(FieldW)
-    ) u_fields (
-        .clk    (clk),
-        .rd_en  (lane_valid[Lane] && (lane_slot[Lane][0] == 1'(b / NumLanes))),
-        .rd_addr(slot_t'(lane_slot[Lane] >> 1)),
-        .rd_data(bank_fields[b]),
-        .wr_en  (alloc_valid[b]),
-        .wr_addr(slot_t'(alloc_idx[b] >> BankW)),
-        .wr_data({alloc_line[b], alloc_port[b], alloc_burst[b]}),
-        .wr_mask({FieldW{1'b1}})
-    );
-  end
+  // out. The bound CQID is kept in a copy per lane.
+  wr_cqid_t lane_cqid[NumLanes];
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fields
-    always_ff @(posedge clk) begin
-      if (lane_valid[lane]) lane_high_q[lane] <= lane_slot[lane][0];
-    end
-
-    assign lane_fields[lane] = bank_fields[lane_high_q[lane]?(lane+NumLanes) : lane];
+    assign lane_rd_valid[lane] = lane_valid[lane];
+    assign lane_rd_idx[lane]   = wr_trk_t'({lane_slot[lane], 1'(lane)});
 
     // A timeout can read the slot being bound in the same cycle, and then uses no CQID.
     iny_rf_1r1w #(
@@ -220,48 +191,17 @@ module iny_wb_retire
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_cmpl
     assign cmpl_valid[lane]      = cmpl_valid_q[lane];
-    assign cmpl[lane].port       = lane_fields[lane][BurstW+:PortW];
-    assign cmpl[lane].burst      = lane_fields[lane][BurstW-1:0];
+    assign cmpl[lane].port       = lane_port[lane];
+    assign cmpl[lane].burst      = lane_burst[lane];
     assign cmpl[lane].error      = cmpl_error_q[lane];
     assign cmpl[lane].weak_write = cmpl_weak_q[lane];
     assign release_valid[lane]   = release_q[lane];
     assign release_cqid[lane]    = lane_cqid[lane];
   end
 
-  // ANSWER LINES
-  // The line of an answer that logs is read here and joins its event one cycle later. Each answer
-  // lane keeps a copy per bank.
-  line_addr_t answer_line     [NumLanes];
-  line_addr_t answer_bank_line[NumLanes] [NumBanks];
-  bank_t      answer_bank_q   [NumLanes];
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_answer_line
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      iny_rf_1r1w #(
-          .Depth(BankTrk),
-          .Width(LineAddrW)
-      ) u_line (
-          .clk    (clk),
-          .rd_en  (answer_log[lane] && (bank_t'(answer_idx[lane]) == bank_t'(b))),
-          .rd_addr(slot_t'(answer_idx[lane] >> BankW)),
-          .rd_data(answer_bank_line[lane][b]),
-          .wr_en  (alloc_valid[b]),
-          .wr_addr(slot_t'(alloc_idx[b] >> BankW)),
-          .wr_data(alloc_line[b]),
-          .wr_mask({LineAddrW{1'b1}})
-      );
-    end
-
-    always_ff @(posedge clk) begin
-      if (answer_log[lane]) answer_bank_q[lane] <= bank_t'(answer_idx[lane]);
-    end
-
-    assign answer_line[lane] = answer_bank_line[lane][answer_bank_q[lane]];
-  end
-
   // EVENT STAGE
-  // Events wait one cycle here for their line. Room is checked against the queue and this stage
-  // together, so a staged event always finds a slot.
+  // Events wait one cycle here for their line, which the CAM reads at the pick or the answer. Room is
+  // checked against the queue and this stage together, so a staged event always finds a slot.
   logic [ErrPushes-1:0] stage_push;
   err_class_e stage_class[ErrPushes];
   cqid_t stage_tag[ErrPushes];
@@ -315,7 +255,7 @@ module iny_wb_retire
       stage_event[NumLanes+lane] = '{
           stage_class[NumLanes+lane],
           stage_tag_cqid[NumLanes+lane] ? wr_cqid(lane_cqid[lane]) : stage_tag[NumLanes+lane],
-          lane_fields[lane][PortW+BurstW+:LineAddrW]
+          lane_line[lane]
       };
     end
   end
