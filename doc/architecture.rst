@@ -345,10 +345,11 @@ Write trackers
 A write tracker is allocated in S3 and takes its line from the data array or the port write buffer, as before the
 CQID is known. The entry it uses was handed to the bank ahead of time.
 
-We partition the 80 entries by bank: entry i belongs to bank i modulo 4 for its whole life, 20 per bank. Each bank
-has two registers, the write register that S0 claims for a weak or strong write, and the victim register that S3
-takes for an eviction. ``iny_wb`` refills an empty register from its own quarter of a registered free vector, lowest
-entry first, one refill per bank per cycle, alternating between the two registers when both are empty. An entry in a
+Each bank has two registers, the write register that S0 claims for a weak or strong write, and the victim register
+that S3 takes for an eviction. ``iny_wb`` refills an empty register from a registered free vector, one refill per
+bank per cycle, alternating between the two registers when both are empty. Bank b picks the lowest free entry of
+quarter b + t (the entries whose index modulo 4 is that quarter), where t advances every cycle, so the four picks
+of a cycle never collide and every bank sees every quarter once in four cycles. An entry in a
 register, or claimed by an op in S1 to S3, is held. A held entry is marked in neither ``busy`` nor the free vector,
 holds no line, matches no lookup, does not age, and is not seen by the flush and idle checks. S3 either allocates a
 held entry (``alloc_valid``) or gives a claimed one back (``return_valid``), and the entry is free in the next
@@ -376,20 +377,41 @@ cycle. An entry that retires in cycle c is likewise free in c+1.
      - every held entry to free
      - slots out to 0
 
-The partition gives every array written at allocation one write per bank per cycle with no steering. The line
-CAM, the opcode and the state flags are flops written per entry from the bank that owns it, and each register-file
-copy of an allocation field is split into four 20-entry files, one per bank. The alternative, flops with a write
-port per bank, would have turned every register-file copy into flops behind a 4-to-1 write mux and an 80-to-1
-read mux. The cost of the partition is that a bank can never use more than its 20 entries. A line hash spreads
-streams over the banks, and ``stream_rd_bw`` and ``mixed_bw`` keep their figures (see the table in the README).
+Every field written at allocation sits in flops with one write port per bank. A refill also writes the bank's
+number into the entry's owner register, which selects the write port of that entry, so the select is a register
+ahead of any allocation and only the index compare of the owning bank is on the allocation path. The line, the
+opcode, the completion port and the burst are read from these flops by index for the offered request, the two
+retire lanes and the two answer lanes, each into a register, in place of the earlier register-file copies.
+
+We also built the other option of the design review, entries partitioned by bank (entry i owned by bank i modulo 4,
+20 per bank, with the register-file copies split into four files of 20). It needs no write select, but a bank can
+never use more than its 20 entries, and it lost about a point of ``stream_rd_bw``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``stream_rd`` seed
+     - partitioned by bank
+     - shared, write port per bank
+   * - 1
+     - 92.8%
+     - 93.5%
+   * - 2
+     - 91.9%
+     - 93.0%
+   * - 3
+     - 92.4%
+     - 93.5%
+
+``mixed_bw`` gave 51.3% / 25.6% partitioned and 52.2% / 25.8% shared. The drop from the 60.7% / 26.1% of the
+single-grant design comes with the held entries and the write admission at the lane heads, which both options
+share.
 
 Weak writes are admitted through slots. ``iny_wb`` counts the slots out (granted and not yet consumed or returned)
-and the weak trackers busy, in total and per bank. A bank raises ``weak_want`` while it has a weak write to offer
-and holds no slot, and ``iny_wb`` grants one slot per cycle, round robin, to a bank whose slot register is empty,
-while slots out plus weak trackers are below ``WEAK_WRITE_CAP`` and the bank's own slots and weak trackers are
-below 16. The per-bank limit leaves every bank its share of the 16 spare trackers, so a weak stream that folds onto
-one bank cannot take the entries its victims need. A slot is consumed when its weak write allocates in S3, so the
-sum changes only by grants, returns and retirements. A write of ``WEAK_WRITE_CAP`` pulses ``weak_recall`` one
+and the weak trackers busy. A bank raises ``weak_want`` while it has a weak write to offer and holds no slot, and
+``iny_wb`` grants one slot per cycle, round robin, to a bank whose slot register is empty, while slots out plus weak
+trackers are below ``WEAK_WRITE_CAP``. A slot is consumed when its weak write allocates in S3, so the sum changes
+only by grants, returns and retirements. A write of ``WEAK_WRITE_CAP`` pulses ``weak_recall`` one
 cycle later, and the banks give back their unclaimed slots and ask again under the new cap.
 
 At a link-down ``iny_wb`` takes the abort from its own register, one cycle after ``link_active`` falls, and pulses
@@ -436,11 +458,12 @@ after one timeout instead of parking for ever.
    * - module
      - contents
    * - ``iny_wb_alloc``
-     - held and free vectors, bank register refill, weak slots and their counts, the registered link abort
+     - held and free vectors, bank register refill, entry owners, weak slots and their counts, the registered link
+       abort
    * - ``iny_wb_entry``
-     - tracker state flags, host answer decode, snoop actions and ages
+     - tracker state flags and fields, host answer decode, snoop actions and ages
    * - ``iny_wb_cam``
-     - the line of every tracker and the lookup CAM of the four banks
+     - the line of every tracker, the lookup CAM of the four banks and the line reads by index
    * - ``iny_wb_issue``
      - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
    * - ``iny_wb_retire``
@@ -454,11 +477,8 @@ a tracker in S3 still holds back its request and its pull commit in the same cyc
 after the arbiter. A pull held back that way has already read the buffer row and is read again later.
 
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
-answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader and bank,
-written at allocation or binding and read one cycle ahead of use: the opcode and line of the offered request, the
-completion port and burst and the line logged by each retire lane, and the line logged by each answer lane. Lane 0
-serves the even trackers (banks 0 and 2) and lane 1 the odd ones (banks 1 and 3). The bound CQID has one writer and
-stays in one 40-entry copy per lane.
+answer decode reads. Lane 0 of the retire stage serves the even trackers and lane 1 the odd ones. The bound CQID
+has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read at the lane's pick.
 
 Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events enter the unit's error
 queue, which drains one event a cycle, and a lane offers a timeout only while the queue has room. The room is
