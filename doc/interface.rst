@@ -583,7 +583,9 @@ issued, which is no later than the first cycle the request is valid on D2H
 Req. The CQID stays bound until the tracker retires, and only then can another
 write-class request carry it. Which free CQID a request gets is not specified.
 At most 64 write-class requests are outstanding at once, and a tracker that
-holds no CQID waits for one before its request goes out.
+holds no CQID waits for one before its request goes out. Each bank keeps
+one write tracker in reserve for its victims whenever one is free, so while
+those four are held at most 76 write trackers serve writes.
 
 A write tracker whose request has not gone out still holds its line. Later
 operations to the line wait for it, and a snoop of the line cancels an evict

@@ -12,6 +12,7 @@ module iny_wb_formal
     input logic [NumBanks-1:0] return_claim,  // S3 gives the claimed entry back
     input logic [NumBanks-1:0] take_victim,  // S3 allocates the victim register
     input logic [NumBanks-1:0] want_weak,
+    input logic [NumBanks-1:0] want_write,  // a write waits for the write register
     input logic [NumBanks-1:0] return_slot,  // the unclaimed slot goes back
     input wr_alloc_t alloc[NumBanks],
     input logic [NumBanks-1:0] snoop_valid,
@@ -75,6 +76,7 @@ module iny_wb_formal
   wr_trk_t                victim_idx   [NumBanks];
   logic    [NumBanks-1:0] slot_valid;
   logic    [NumBanks-1:0] want_q;
+  logic    [NumBanks-1:0] want_write_q;
   logic    [NumBanks-1:0] claim_valid;
   logic    [NumBanks-1:0] claim_slot;
   wr_trk_t                claim_idx    [NumBanks];
@@ -104,9 +106,11 @@ module iny_wb_formal
       victim_valid <= '0;
       slot_valid   <= '0;
       want_q       <= '0;
+      want_write_q <= '0;
       claim_valid  <= '0;
     end else begin
       want_q <= want_weak;
+      want_write_q <= want_write;
       for (int b = 0; b < NumBanks; b++) begin
         if (claim_fire[b]) write_valid[b] <= 1'b0;
         if (alloc_victim[b]) victim_valid[b] <= 1'b0;
@@ -150,6 +154,7 @@ module iny_wb_formal
     wt.alloc_valid = alloc_valid;
     wt.return_valid = give_back;
     wt.weak_want = want_q;
+    wt.write_want = want_write_q;
     wt.weak_slot_valid = slot_valid;
     wt.weak_return = slot_back | (give_back & claim_slot);
     wt.snoop_valid = snoop_valid;

@@ -50,6 +50,7 @@ module iny_wb
       .weak_write_cap   (csr.ctrl.weak_write_cap),
       .held_write_valid (wt.held_write_valid),
       .held_victim_valid(wt.held_victim_valid),
+      .write_want       (wt.write_want),
       .refill_write     (wt.refill_write),
       .refill_victim    (wt.refill_victim),
       .refill_idx       (wt.refill_idx),

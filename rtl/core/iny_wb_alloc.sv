@@ -12,6 +12,7 @@ module iny_wb_alloc
     // bank registers
     input  logic    [NumBanks-1:0] held_write_valid,
     input  logic    [NumBanks-1:0] held_victim_valid,
+    input  logic    [NumBanks-1:0] write_want,
     output logic    [NumBanks-1:0] refill_write,
     output logic    [NumBanks-1:0] refill_victim,
     output wr_trk_t                refill_idx       [NumBanks],
@@ -65,9 +66,9 @@ module iny_wb_alloc
   // REFILL
   // Bank b picks from quarter b + turn of the free vector, entries i with i modulo four equal to
   // that quarter, and the turn advances every cycle. The four picks of a cycle are therefore
-  // distinct without comparing them, and every bank sees every quarter once in four cycles.
-  logic  [NumBanks-1:0] prefer_victim;
-  bank_t                turn;
+  // distinct without comparing them, and every bank sees every quarter once in four cycles. The
+  // victim register goes first, and the write register is refilled only while a write waits for it.
+  bank_t turn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,7 +83,6 @@ module iny_wb_alloc
     quarter_vec_t candidate;
     wr_trk_t      pick;
     logic         any;
-    logic         both_empty;
 
     assign quarter = bank_t'(b) + turn;
 
@@ -98,18 +98,9 @@ module iny_wb_alloc
     end
 
     assign any = (candidate != '0) && !abort;
-    assign both_empty = !held_write_valid[b] && !held_victim_valid[b];
-    assign refill_victim[b] = any && !held_victim_valid[b] && (held_write_valid[b] || prefer_victim[b]);
-    assign refill_write[b] = any && !held_write_valid[b] && !refill_victim[b];
+    assign refill_victim[b] = any && !held_victim_valid[b];
+    assign refill_write[b] = any && !held_write_valid[b] && write_want[b] && !refill_victim[b];
     assign refill_idx[b] = pick;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        prefer_victim[b] <= 1'b1;
-      end else if (both_empty && any) begin
-        prefer_victim[b] <= !refill_victim[b];
-      end
-    end
   end
 
   // HELD AND FREE
