@@ -347,7 +347,10 @@ CQID is known. The entry it uses was handed to the bank ahead of time.
 
 Each bank has two registers, the write register that S0 claims for a weak or strong write, and the victim register
 that S3 takes for an eviction. ``iny_wb`` refills an empty register from a registered free vector, one refill per
-bank per cycle, alternating between the two registers when both are empty. Bank b picks the lowest free entry of
+bank per cycle. The victim register goes first, whenever it is empty, so a bank keeps one entry for its victims
+whenever one is free. The write register is refilled only while the bank raises ``write_want`` (a write that needs a
+tracker waits at an offered lane head or is woken in the replay buffer), and a bank gives an unclaimed write entry
+back when no such write has waited for two cycles. Bank b picks the lowest free entry of
 quarter b + t (the entries whose index modulo 4 is that quarter), where t advances every cycle, so the four picks
 of a cycle never collide and every bank sees every quarter once in four cycles. An entry in a
 register, or claimed by an op in S1 to S3, is held. A held entry is marked in neither ``busy`` nor the free vector,
@@ -653,9 +656,9 @@ Budgets
 - Write trackers: 64 trackers over a write round trip of 200 to 900 ns give at most 0.67 lines per cycle of D2H write
   data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
   neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
-  cycle. Both are known issues. The banks hold up to 16 of the 80 entries (two registers and up to two claims each),
-  so under a full write load the spare entries that let an evict wait for a CQID are used up and the 64 CQIDs and the
-  64 usable entries bound the same figure.
+  cycle. Both are known issues. The banks hold 4 to 16 of the 80 entries (the victim registers, and under writes
+  also the write registers and up to two claims each), so under a full write load the spare entries that let an
+  evict wait for a CQID are used up, and the 64 CQIDs and the 64 usable entries bound the same figure.
 - Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A snoop then
   waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the install of its
   own line and at most three for the tag-half hold. S3 never stalls, because data-queue credits are taken in S0.

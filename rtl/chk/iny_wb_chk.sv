@@ -42,6 +42,7 @@ module iny_wb_chk
     input logic    [NumWrTrk-1:0] free,
     input logic    [NumBanks-1:0] held_write_valid,
     input logic    [NumBanks-1:0] held_victim_valid,
+    input logic    [NumBanks-1:0] write_want,
     input logic    [NumBanks-1:0] refill_write,
     input logic    [NumBanks-1:0] refill_victim,
     input wr_trk_t                refill_idx       [NumBanks],
@@ -261,6 +262,9 @@ module iny_wb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         !(refill_write[b] && refill_victim[b]) && !(refill_write[b] && held_write_valid[b]) &&
         !(refill_victim[b] && held_victim_valid[b]));
+
+    a_refill_write_wanted :
+    assert property (@(posedge clk) disable iff (!rst_n) refill_write[b] |-> write_want[b]);
 
     a_match_not_held :
     assert property (@(posedge clk) disable iff (!rst_n) match_valid[b] |-> !held[match_idx[b]]);
@@ -665,6 +669,7 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .free             (free),
     .held_write_valid (wt.held_write_valid),
     .held_victim_valid(wt.held_victim_valid),
+    .write_want       (wt.write_want),
     .refill_write     (wt.refill_write),
     .refill_victim    (wt.refill_victim),
     .refill_idx       (wt.refill_idx),
