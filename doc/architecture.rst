@@ -321,10 +321,11 @@ Trackers and CQIDs
      - CacheFlushed
 
 A CQID stays reserved from its request until its last H2D message or link recovery, so a late message never reaches a
-reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. At most
-one write tracker is allocated per cycle across the four banks, granted in S2 and used in S3. Weak writes hold at
-most ``WEAK_WRITE_CAP`` write trackers so that evictions keep most of them. Write trackers outnumber write CQIDs, and
-a write tracker is bound to a CQID only when its request is issued (see `Write trackers`_).
+reused tracker. Read trackers retire at the S3 of their install. Write trackers retire on their last answer. Each
+bank allocates its write trackers from entries it already holds, so the four banks can allocate one each in the same
+cycle and no S3 decision waits for another bank. Weak writes hold at most ``WEAK_WRITE_CAP`` write trackers, counted
+with the weak slots handed to the banks, so that evictions keep most of them. Write trackers outnumber write CQIDs,
+and a write tracker is bound to a CQID only when its request is issued (see `Write trackers`_).
 
 A retired read tracker can be allocated again before the data bank has read its fill entry for the install. Its new
 request then waits in the bank's request queue until that read has happened, so H2D Data for the new use can never
@@ -343,7 +344,85 @@ Write trackers
 --------------
 
 A write tracker is allocated in S3 and takes its line from the data array or the port write buffer, as before the
-CQID is known. ``iny_wb`` keeps a free vector of the 64 write CQIDs. The issue stage loads a request with the lowest
+CQID is known. The entry it uses was handed to the bank ahead of time.
+
+Each bank has two registers, the write register that S0 claims for a weak or strong write, and the victim register
+that S3 takes for an eviction. ``iny_wb`` refills an empty register from a registered free vector, one refill per
+bank per cycle. The victim register goes first, whenever it is empty, so a bank keeps one entry for its victims
+whenever one is free. The write register is refilled only while the bank raises ``write_want`` (a write that needs a
+tracker waits at an offered lane head or is woken in the replay buffer), and a bank gives an unclaimed write entry
+back when no such write has waited for two cycles. Bank b picks the lowest free entry of
+quarter b + t (the entries whose index modulo 4 is that quarter), where t advances every cycle, so the four picks
+of a cycle never collide and every bank sees every quarter once in four cycles. An entry in a
+register, or claimed by an op in S1 to S3, is held. A held entry is marked in neither ``busy`` nor the free vector,
+holds no line, matches no lookup, does not age, and is not seen by the flush and idle checks. S3 either allocates a
+held entry (``alloc_valid``) or gives a claimed one back (``return_valid``), and the entry is free in the next
+cycle. An entry that retires in cycle c is likewise free in c+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - entry
+     - weak count
+   * - refill of a bank register
+     - free to held
+     -
+   * - S3 allocation
+     - held to busy
+     - a weak write moves its slot to the weak trackers
+   * - S3 return
+     - held to free
+     - a returned slot leaves slots out
+   * - retirement
+     - busy to free
+     - a weak tracker leaves the weak trackers
+   * - ``held_drop``
+     - every held entry to free
+     - slots out to 0
+
+Every field written at allocation sits in flops with one write port per bank. A refill also writes the bank's
+number into the entry's owner register, which selects the write port of that entry, so the select is a register
+ahead of any allocation and only the index compare of the owning bank is on the allocation path. The line, the
+opcode, the completion port and the burst are read from these flops by index for the offered request, the two
+retire lanes and the two answer lanes, each into a register, in place of the earlier register-file copies.
+
+We also built the other option of the design review, entries partitioned by bank (entry i owned by bank i modulo 4,
+20 per bank, with the register-file copies split into four files of 20). It needs no write select, but a bank can
+never use more than its 20 entries, and it lost about a point of ``stream_rd_bw``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``stream_rd`` seed
+     - partitioned by bank
+     - shared, write port per bank
+   * - 1
+     - 92.8%
+     - 93.5%
+   * - 2
+     - 91.9%
+     - 93.0%
+   * - 3
+     - 92.4%
+     - 93.5%
+
+``mixed_bw`` gave 51.3% / 25.6% partitioned and 52.2% / 25.8% shared. The drop from the 60.7% / 26.1% of the
+single-grant design comes with the held entries and the write admission at the lane heads, which both options
+share.
+
+Weak writes are admitted through slots. ``iny_wb`` counts the slots out (granted and not yet consumed or returned)
+and the weak trackers busy. A bank raises ``weak_want`` while it has a weak write to offer and holds no slot, and
+``iny_wb`` grants one slot per cycle, round robin, to a bank whose slot register is empty, while slots out plus weak
+trackers are below ``WEAK_WRITE_CAP``. A slot is consumed when its weak write allocates in S3, so the sum changes
+only by grants, returns and retirements. A write of ``WEAK_WRITE_CAP`` pulses ``weak_recall`` one
+cycle later, and the banks give back their unclaimed slots and ask again under the new cap.
+
+At a link-down ``iny_wb`` takes the abort from its own register, one cycle after ``link_active`` falls, and pulses
+``held_drop`` in the first cycle of it. The banks clear their registers and slot and drop their claims, and
+``iny_wb`` frees every held entry and zeroes slots out. No refill or grant is made while the abort lasts.
+
+``iny_wb`` keeps a free vector of the 64 write CQIDs. The issue stage loads a request with the lowest
 free CQID that is not already on offer, and the CQID is bound to the tracker in the cycle the D2H scheduler takes the
 request. An offer that a snoop cancels leaves its CQID free. Binding writes the CQID into the tracker's register-file
 entry and into the write CQID table of ``iny_h2d_in``. Retirement reads the bound CQID from the register file, and
@@ -379,36 +458,46 @@ data, and still issues its request once a CQID is free. This covers the case of 
 writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
 after one timeout instead of parking for ever.
 
-``iny_wb`` only connects four modules, each laid out as a unit of its own:
+``iny_wb`` only connects five modules, each laid out as a unit of its own:
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
+   * - ``iny_wb_alloc``
+     - held and free vectors, bank register refill, entry owners, weak slots and their counts, the registered link
+       abort
    * - ``iny_wb_entry``
-     - tracker state flags, allocation grant, host answer decode, snoop actions, ages and the weak-write count
+     - tracker state flags and fields, host answer decode, snoop actions and ages
    * - ``iny_wb_cam``
-     - the line of every tracker and the lookup CAM of the four banks
+     - the line of every tracker, the lookup CAM of the four banks and the line reads by index
    * - ``iny_wb_issue``
      - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
    * - ``iny_wb_retire``
      - the two retire lanes, timeout answers, completions, CQID return and the error queue
 
 The modules exchange their signals unregistered, so the cycle behaviour is that of a single unit. Paths that cross
-modules (ready vectors into the issue and retire arbiters and their takes back into the tracker state) are timed
-whole only by the block synthesis.
+modules are timed whole only by the block synthesis. Every pick inside the unit starts from registers: the refill
+picks from the registered free vector, the retire lanes from the tracker flags, the registered abort and a
+registered error-queue room, and the pull, snoop-data and issue arbiters from the tracker flags. A snoop that names
+a tracker in S3 still holds back its request and its pull commit in the same cycle, as a mask on the picked index
+after the arbiter. A pull held back that way has already read the buffer row and is read again later.
 
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
-answer decode reads. Fields read at one index per lane are kept in ``iny_rf_1r1w`` copies, one per reader, written
-at allocation or binding and read one cycle ahead of use: the opcode and line of the offered request, the completion
-port and burst, the bound CQID and the line logged by each retire lane, and the line logged by each answer lane.
-Lane 0 serves the even trackers and lane 1 the odd ones, so each lane reads a register file half as deep.
+answer decode reads. Lane 0 of the retire stage serves the even trackers and lane 1 the odd ones. The bound CQID
+has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read at the lane's pick.
 
-Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events
-enter the unit's error queue, which drains one event a cycle, and a lane offers a timeout only while the queue has
-room. When many trackers time out on one tick the answers therefore leave at about one a cycle (80 in 69 cycles in
-``wr_timeout_bulk``), within the two cycles per tracker that the interface specification allows.
+Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events enter the unit's error
+queue, which drains one event a cycle, and a lane offers a timeout only while the queue has room. The room is
+registered, so it is judged on the count of the cycle before and leaves space for the four events that can be
+staged meanwhile, which makes it 8 of the 16 entries. When many trackers time out on one tick the answers therefore
+leave at about one a cycle, within the two cycles per tracker that the interface specification allows. A retirement
+in the first cycle of recovery, which the registered abort does not see yet, takes its SLVERR from the live link
+state.
+
+GO_WritePull_Drop is an answer of CleanEvict alone. On any other write tracker the decode logs it as ILLEGAL_DROP
+with the tracker's line and changes nothing, and the tracker completes on a later legal answer or times out.
 
 Flows
 -----
@@ -573,7 +662,9 @@ Budgets
 - Write trackers: 64 trackers over a write round trip of 200 to 900 ns give at most 0.67 lines per cycle of D2H write
   data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
   neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
-  cycle. Both are known issues.
+  cycle. Both are known issues. The banks hold 4 to 16 of the 80 entries (the victim registers, and under writes
+  also the write registers and up to two claims each), so under a full write load the spare entries that let an
+  evict wait for a CQID are used up, and the 64 CQIDs and the 64 usable entries bound the same figure.
 - Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A snoop then
   waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the install of its
   own line and at most three for the tag-half hold. S3 never stalls, because data-queue credits are taken in S0.

@@ -4,17 +4,18 @@ module iny_wb_retire
 (
     input logic clk,
     input logic rst_n,
-    input logic abort,
+    input logic abort,  // registered link abort
+    input logic link_active,
 
-    // fields written at allocation and at binding
-    input logic       alloc_valid,
-    input wr_trk_t    alloc_idx,
-    input line_addr_t alloc_line,
-    input port_t      alloc_port,
-    input burst_t     alloc_burst,
-    input logic       bind_valid,
-    input wr_trk_t    bind_idx,
-    input wr_cqid_t   bind_cqid,
+    // fields of the lane picks, read from the entry table and the CAM, and the CQID written at binding
+    output logic       [1:0] lane_rd_valid,
+    output wr_trk_t          lane_rd_idx  [2],
+    input  line_addr_t       lane_line    [2],
+    input  port_t            lane_port    [2],
+    input  burst_t           lane_burst   [2],
+    input  logic             bind_valid,
+    input  wr_trk_t          bind_idx,
+    input  wr_cqid_t         bind_cqid,
 
     // tracker state
     input  logic [NumWrTrk-1:0] done,
@@ -36,8 +37,8 @@ module iny_wb_retire
     // host answers to log
     input  logic       [1:0] answer_log,
     input  err_class_e       answer_class   [2],
-    input  wr_trk_t          answer_idx     [2],
     input  wr_cqid_t         answer_cqid    [2],
+    input  line_addr_t       answer_line    [2],
     output logic       [1:0] answer_log_drop,
 
     // completions and error events
@@ -55,7 +56,6 @@ module iny_wb_retire
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
   localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
   localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
-  localparam int unsigned FieldW = LineAddrW + PortW + BurstW;
 
   typedef logic [LaneTrk-1:0] lane_vec_t;
   typedef logic [LaneTrkW-1:0] lane_slot_t;
@@ -85,7 +85,7 @@ module iny_wb_retire
   // RETIRE LANES
   // A lane either retires a tracker or answers the AXI write of a timed-out one, and a tracker
   // ready to retire goes first. Timeouts and the dirty-lost retirements of an abort wait for room
-  // in the error queue.
+  // in the error queue. The picks see registered state only.
   logic       [NumWrTrk-1:0] retire_req;
   logic       [NumWrTrk-1:0] timeout_req;
   logic       [NumWrTrk-1:0] lane_req;
@@ -138,24 +138,12 @@ module iny_wb_retire
 
   // LANE FIELDS
   // Read at the lane's pick and used one cycle later, when the completion and the error event go
-  // out. Each lane keeps its own copy of the allocation fields and of the bound CQID.
-  logic     [FieldW-1:0] lane_fields[NumLanes];
-  wr_cqid_t              lane_cqid  [NumLanes];
+  // out. The bound CQID is kept in a copy per lane.
+  wr_cqid_t lane_cqid[NumLanes];
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fields
-    iny_rf_1r1w #(
-        .Depth(LaneTrk),
-        .Width(FieldW)
-    ) u_fields (
-        .clk    (clk),
-        .rd_en  (lane_valid[lane]),
-        .rd_addr(lane_slot[lane]),
-        .rd_data(lane_fields[lane]),
-        .wr_en  (alloc_valid && (alloc_idx[0] == 1'(lane))),
-        .wr_addr(lane_slot_t'(alloc_idx >> 1)),
-        .wr_data({alloc_line, alloc_port, alloc_burst}),
-        .wr_mask({FieldW{1'b1}})
-    );
+    assign lane_rd_valid[lane] = lane_valid[lane];
+    assign lane_rd_idx[lane]   = wr_trk_t'({lane_slot[lane], 1'(lane)});
 
     // A timeout can read the slot being bound in the same cycle, and then uses no CQID.
     iny_rf_1r1w #(
@@ -174,7 +162,9 @@ module iny_wb_retire
   end
 
   // COMPLETIONS AND CQID RETURN
-  // An orphan retires without a completion because its timeout already answered the write.
+  // An orphan retires without a completion because its timeout already answered the write. The pick
+  // sees the abort a cycle late, so a retirement in the first cycle of recovery takes its error
+  // from the live link state.
   logic [NumLanes-1:0] cmpl_valid_q;
   logic [NumLanes-1:0] release_q;
   logic [NumLanes-1:0] cmpl_error_q;
@@ -187,61 +177,40 @@ module iny_wb_retire
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         cmpl_valid_q[lane] <= lane_valid[lane] && pick_complete[lane] && (lane_timeout[lane] || !pick_orphaned[lane]);
-        release_q[lane]    <= lane_retire[lane] && pick_bound[lane];
+        release_q[lane] <= lane_retire[lane] && pick_bound[lane];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      cmpl_error_q[lane] <= pick_error[lane] || abort || lane_timeout[lane];
+      cmpl_error_q[lane] <= pick_error[lane] || abort || !link_active || lane_timeout[lane];
       cmpl_weak_q[lane]  <= pick_weak[lane];
     end
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_cmpl
     assign cmpl_valid[lane]      = cmpl_valid_q[lane];
-    assign cmpl[lane].port       = lane_fields[lane][BurstW+:PortW];
-    assign cmpl[lane].burst      = lane_fields[lane][BurstW-1:0];
+    assign cmpl[lane].port       = lane_port[lane];
+    assign cmpl[lane].burst      = lane_burst[lane];
     assign cmpl[lane].error      = cmpl_error_q[lane];
     assign cmpl[lane].weak_write = cmpl_weak_q[lane];
     assign release_valid[lane]   = release_q[lane];
     assign release_cqid[lane]    = lane_cqid[lane];
   end
 
-  // ANSWER LINES
-  // The line of an answer that logs is read here and joins its event one cycle later.
-  line_addr_t answer_line[NumLanes];
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_answer_line
-    iny_rf_1r1w #(
-        .Depth(NumWrTrk),
-        .Width(LineAddrW)
-    ) u_line (
-        .clk    (clk),
-        .rd_en  (answer_log[lane]),
-        .rd_addr(answer_idx[lane]),
-        .rd_data(answer_line[lane]),
-        .wr_en  (alloc_valid),
-        .wr_addr(alloc_idx),
-        .wr_data(alloc_line),
-        .wr_mask({LineAddrW{1'b1}})
-    );
-  end
-
   // EVENT STAGE
-  // Events wait one cycle here for their line. Room is checked against the queue and this stage
-  // together, so a staged event always finds a slot.
-  logic       [  ErrPushes-1:0] stage_push;
-  err_class_e                   stage_class                                                  [ErrPushes];
-  cqid_t                        stage_tag                                                    [ErrPushes];
-  logic       [  ErrPushes-1:0] stage_tag_cqid;  // tag is the CQID read with the lane fields
-  logic       [StageCountW-1:0] stage_count;
-  logic       [  ErrCountW-1:0] err_count;
-  logic       [  ErrPushes-1:0] stage_next;
+  // Events wait one cycle here for their line, which the CAM reads at the pick or the answer. Room is
+  // checked against the queue and this stage together, so a staged event always finds a slot.
+  logic [ErrPushes-1:0] stage_push;
+  err_class_e stage_class[ErrPushes];
+  cqid_t stage_tag[ErrPushes];
+  logic [ErrPushes-1:0] stage_tag_cqid;  // tag is the CQID read with the lane fields
+  logic [StageCountW-1:0] stage_count;
+  logic [ErrCountW-1:0] err_count;
+  logic [ErrPushes-1:0] stage_next;
 
   assign stage_count = StageCountW'($countones(stage_push));
-  assign err_room_retire = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - ErrPushes));
   assign err_room_answer = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - 2));
   assign answer_log_drop = answer_log & ~{NumLanes{err_room_answer}};
 
@@ -286,22 +255,30 @@ module iny_wb_retire
       stage_event[NumLanes+lane] = '{
           stage_class[NumLanes+lane],
           stage_tag_cqid[NumLanes+lane] ? wr_cqid(lane_cqid[lane]) : stage_tag[NumLanes+lane],
-          lane_fields[lane][PortW+BurstW+:LineAddrW]
+          lane_line[lane]
       };
     end
   end
 
   assign err_pop = (err_count != '0);
 
+  // The retire lanes see the room a cycle late. The staged events of that cycle are not known yet,
+  // so all four possible pushes are reserved for them on top of the four of the cycle itself.
+  logic [ErrCountW-1:0] err_count_next;
+
+  assign err_count_next = err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_rd_ptr <= '0;
-      err_wr_ptr <= '0;
-      err_count  <= '0;
+      err_rd_ptr      <= '0;
+      err_wr_ptr      <= '0;
+      err_count       <= '0;
+      err_room_retire <= 1'b1;
     end else begin
-      err_rd_ptr <= err_rd_ptr + ErrPtrW'(err_pop);
-      err_wr_ptr <= err_wr_ptr + ErrPtrW'(stage_count);
-      err_count  <= err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
+      err_rd_ptr      <= err_rd_ptr + ErrPtrW'(err_pop);
+      err_wr_ptr      <= err_wr_ptr + ErrPtrW'(stage_count);
+      err_count       <= err_count_next;
+      err_room_retire <= (err_count_next <= ErrCountW'(ErrDepth - 2 * ErrPushes));
     end
   end
 
