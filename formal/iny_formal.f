@@ -45,6 +45,7 @@ rtl/core/iny_age_matrix.sv
 rtl/core/iny_snp.sv
 rtl/core/iny_tag.sv
 rtl/core/iny_tag_arb.sv
+rtl/core/iny_tag_held.sv
 rtl/core/iny_tag_sweep.sv
 rtl/core/iny_tag_lookup.sv
 rtl/core/iny_tag_bank.sv

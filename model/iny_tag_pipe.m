@@ -21,7 +21,7 @@ type
   Kind: enum {RD, WR, SNP, INS};
   NewOp: enum {NNONE, NRD, NWR};
   Issue: enum {INONE, IWT};
-  Wait: enum {WNONE, WRT, WW, WENT};
+  Wait: enum {WNONE, WRT, WW, WENT, WVR};
   SnpSt: enum {SFREE, SWAIT, SPIPE, SPARK};
   RbIdx: 0..NRB-1;
   ApIdx: 0..NAP-1;
@@ -93,6 +93,7 @@ var
   rb: array[RbIdx] of RbEntry;
   rt: ReadTrk;
   wt: WriteTrk;
+  held: boolean;          -- victim register holds the write tracker
   snp: Snoop;
   ap: array[ApIdx] of ApEntry;
   apn: 0..NAP;
@@ -293,6 +294,7 @@ startstate
   rt.busy := false;
   undefine wt;
   wt.busy := false;
+  held := false;
   undefine snp;
   snp.state := SFREE;
   undefine ap;
@@ -354,6 +356,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
   var
     o3: Stage;
     ort: ReadTrk; owt: WriteTrk;
+    oheld: boolean;
     wret: boolean;           -- write tracker retires this cycle
     wiss: boolean;           -- evict issued this cycle
     cancel: boolean;
@@ -377,7 +380,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     ne: RbIdx;
   begin
     o3 := s3;
-    ort := rt; owt := wt;
+    ort := rt; owt := wt; oheld := held;
     wret := false; wiss := false; cancel := false;
     wrote := false; rtnew := false; rtold := false; wtnew := false;
     parkl := false; freed := false;
@@ -462,6 +465,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
 
     -- wake reads the registered replay buffer, so not an entry parked in this cycle
     if wret then Wake(WW); endif;
+    if oheld then Wake(WVR); endif;
 
     -- S3 DECISION
     if !isundefined(o3.kind) then
@@ -504,11 +508,14 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
               vw := 1 - o3.plru;
             endif;
             assert o3.row[vw].st != P "no victim without a busy read tracker";
-            if o3.row[vw].st = M & owt.busy then
-              pw := WW;
+            -- the evict takes the tracker only from the victim register, never in the cycle it is refilled
+            if o3.row[vw].st = M & !oheld then
+              pw := WVR;
             else
               assert ways[vw].st = o3.row[vw].st "victim state is stale";
               if o3.row[vw].st = M then
+                assert !owt.busy "victim register holds a busy tracker";
+                held := false;
                 wt.busy := true;
                 wt.l := o3.row[vw].tag;
                 wt.issued := false;
@@ -625,6 +632,10 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
       endif;
     endif;
 
+    -- VICTIM REGISTER REFILL
+    -- A tracker free at the start of the cycle is loaded on its edge, so one retired in c is taken from c + 2.
+    if !owt.busy & !oheld & !wtnew then held := true; endif;
+
     -- FORWARDING
     -- Younger ops of the set take the row S3 wrote. The op read on this edge takes it from the held copy.
     if wrote then
@@ -685,6 +696,9 @@ invariant "parked on a busy tracker or entry"
                      & (rb[i].wait = WENT -> rb[rb[i].went].valid))
    end)
   & (snp.state = SPARK -> rt.busy);
+
+invariant "held tracker is free"
+  held -> !wt.busy;
 
 invariant "dirty data not lost"
   forall l: Line do

@@ -31,7 +31,6 @@ package iny_pkg;
   localparam int unsigned WbufDepth = 32;  // write buffer lines per port
   localparam int unsigned WrBurstDepth = 32;  // open write bursts per port
   localparam int unsigned ReplayDepth = 16;  // replay entries per bank
-  localparam int unsigned ReplayWriteWaitMax = ReplayDepth / 2;
   localparam int unsigned DataQueueDepth = 8;  // data ops per bank
   localparam int unsigned DataQueueSnoopReserve = 2;
   localparam int unsigned H2dRspDepth = 8;

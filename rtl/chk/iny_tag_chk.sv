@@ -38,7 +38,6 @@ module iny_tag_chk
     input logic                        rt_alloc_valid,
     input logic                        rt_free_valid,
     input logic                        wt_alloc_valid,
-    input logic                        wt_alloc_gnt,
     input wr_trk_t                     wt_alloc_idx,
     input logic     [RdTrkPerBank-1:0] rt_busy,
     input logic     [RdTrkPerBank-1:0] rt_orphaned,
@@ -54,6 +53,30 @@ module iny_tag_chk
     input wr_trk_t                     s3_wt_idx,
     input logic                        s3_clf_match,
     input clf_trk_t                    s3_clf_idx,
+
+    // held write entries and weak slot
+    input logic    write_entry_valid,
+    input logic    victim_entry_valid,
+    input logic    weak_slot_valid,
+    input logic    refill_write,
+    input logic    refill_victim,
+    input logic    held_drop,
+    input logic    claim_write,
+    input logic    claim_slot,
+    input logic    s3_claim,
+    input logic    s3_use_claim,
+    input wr_trk_t s3_claim_idx,
+    input logic    victim_take,
+    input logic    return_valid,
+    input logic    claim_missing,
+    input logic    weak_want,
+    input logic    weak_grant,
+
+    // snoop classes
+    input logic take_snoop,
+    input logic take_replay_snoop,
+    input logic snoop_ok,
+    input logic woken_due,
 
     // whole-cache flush
     input logic flush_hold,
@@ -139,8 +162,48 @@ module iny_tag_chk
   a_rt_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) rt_alloc_valid |-> rt_free_valid);
 
-  a_wt_alloc_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) wt_alloc_valid |-> wt_alloc_gnt);
+  // HELD WRITE ENTRIES
+  // A claim empties a valid register, and a refill lands only in an empty one.
+  a_claim_held :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_write |-> write_entry_valid);
+
+  a_claim_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_slot |-> claim_write && weak_slot_valid);
+
+  a_refill_write_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_write && !held_drop |-> !write_entry_valid);
+
+  a_refill_victim_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_victim && !held_drop |-> !victim_entry_valid);
+
+  a_refill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(refill_write && refill_victim));
+
+  a_weak_grant_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) weak_grant |-> weak_want && !weak_slot_valid);
+
+  // S3 allocates only with an entry it holds: the claim of its op or the victim register.
+  a_wt_alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wt_alloc_valid |-> (s3_use_claim ? (s3_claim && wt_alloc_idx == s3_claim_idx) : victim_entry_valid));
+
+  a_victim_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_take |-> victim_entry_valid && !held_drop);
+
+  a_return_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> s3_claim && !(wt_alloc_valid && s3_use_claim));
+
+  // A write that needs its own tracker reaches S3 with its claim, unless it was issued while the link was down.
+  a_write_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_missing |-> $past(!link_active, 3));
+
+  // SNOOP CLASSES
+  // A new snoop goes ahead of a woken one until the woken snoops are due.
+  a_new_snoop_first :
+  assert property (@(posedge clk) disable iff (!rst_n) take_replay_snoop && snoop_ok |-> woken_due);
+
+  a_woken_due_first :
+  assert property (@(posedge clk) disable iff (!rst_n) woken_due |-> !take_snoop);
 
   a_clf_alloc_granted :
   assert property (@(posedge clk) disable iff (!rst_n) clf_alloc_valid |-> clf_gnt);
@@ -291,7 +354,8 @@ module iny_tag_chk
 
     a_wt_free_wait_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
-        not ((replay_valid[e] && replay_wait[e] == WAIT_WT_FREE && wt_busy == '0) [* 6]));
+        (replay_valid[e] && replay_wait[e] == WAIT_WT_FREE && victim_entry_valid && !held_drop) |=>
+        (replay_wait[e] != WAIT_WT_FREE));
 
     a_clf_free_wait_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -361,8 +425,27 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .rt_alloc_valid(rt_alloc_valid),
     .rt_free_valid(rt_free_valid),
     .wt_alloc_valid(wt_alloc_valid),
-    .wt_alloc_gnt(wt_alloc_gnt),
     .wt_alloc_idx(wt_alloc_idx),
+    .write_entry_valid(write_entry_valid),
+    .victim_entry_valid(victim_valid_q),
+    .weak_slot_valid(wt_weak_slot_valid),
+    .refill_write(wt_refill_write),
+    .refill_victim(wt_refill_victim),
+    .held_drop(wt_held_drop),
+    .claim_write(claim_write),
+    .claim_slot(claim_slot),
+    .s3_claim(s3_valid && s3_claim),
+    .s3_use_claim(u_decide.use_claim),
+    .s3_claim_idx(s3_op.claim_idx),
+    .victim_take(victim_take),
+    .return_valid(wt_return_valid),
+    .claim_missing(claim_missing),
+    .weak_want(wt_weak_want),
+    .weak_grant(wt_weak_grant),
+    .take_snoop(u_arb.take_snoop),
+    .take_replay_snoop(u_arb.take_replay_snoop),
+    .snoop_ok(u_arb.snoop_ok),
+    .woken_due(u_arb.woken_due),
     .rt_busy(rt_busy),
     .rt_orphaned(rt_orphaned),
     .wt_busy(wt_busy),

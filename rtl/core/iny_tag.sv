@@ -16,42 +16,6 @@ module iny_tag
     iny_event_if.bank  events
 );
 
-  // WEAK WRITE SLOTS
-  // The write trackers held by weak writes are copied here, so a weak write parked at WEAK_WRITE_CAP wakes when a
-  // weak tracker retires or the count is below the cap, and not on every retire. The count drops one cycle after
-  // the retire, and the retire itself wakes the waiters.
-  typedef logic [WrTrkW:0] weak_count_t;
-
-  logic        [NumWrTrk-1:0] weak_trk;
-  logic        [NumWrTrk-1:0] weak_retired;  // weak trackers that retired last cycle
-  weak_count_t                weak_count;
-  logic                       weak_alloc;
-  logic                       weak_room;
-  logic                       weak_freed;
-
-  always_comb begin
-    weak_alloc = 1'b0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (wt.alloc_valid[b] && wt.alloc[b].weak_write) weak_alloc = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weak_trk     <= '0;
-      weak_retired <= '0;
-      weak_count   <= '0;
-    end else begin
-      weak_retired <= wt.retiring & weak_trk;
-      weak_trk     <= weak_trk & ~wt.retiring;
-      if (weak_alloc) weak_trk[wt.alloc_idx] <= 1'b1;
-      weak_count <= weak_count + weak_count_t'(weak_alloc) - weak_count_t'($countones(weak_retired));
-    end
-  end
-
-  assign weak_room  = (weak_count + weak_count_t'(weak_alloc)) < csr.ctrl.weak_write_cap;
-  assign weak_freed = (weak_retired != '0);
-
   // BANKS
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic cmpl_valid;
@@ -95,14 +59,22 @@ module iny_tag
         .wt_pull_committed    (wt.pull_committed),
         .wt_data_left         (wt.data_left),
         .wt_orphaned          (wt.orphaned),
-        .wt_weak_room         (weak_room),
-        .wt_weak_freed        (weak_freed),
-        .wt_alloc_req         (wt.alloc_req[b]),
-        .wt_alloc_req_weak    (wt.alloc_req_weak[b]),
-        .wt_alloc_gnt         (wt.alloc_gnt[b]),
-        .wt_alloc_idx         (wt.alloc_idx),
+        .wt_held_write_valid  (wt.held_write_valid[b]),
+        .wt_held_victim_valid (wt.held_victim_valid[b]),
+        .wt_refill_write      (wt.refill_write[b]),
+        .wt_refill_victim     (wt.refill_victim[b]),
+        .wt_refill_idx        (wt.refill_idx[b]),
+        .wt_held_drop         (wt.held_drop),
         .wt_alloc_valid       (wt.alloc_valid[b]),
+        .wt_alloc_idx         (wt.alloc_idx[b]),
         .wt_alloc             (wt.alloc[b]),
+        .wt_return_valid      (wt.return_valid[b]),
+        .wt_return_idx        (wt.return_idx[b]),
+        .wt_weak_want         (wt.weak_want[b]),
+        .wt_weak_slot_valid   (wt.weak_slot_valid[b]),
+        .wt_weak_grant        (wt.weak_grant[b]),
+        .wt_weak_recall       (wt.weak_recall),
+        .wt_weak_return       (wt.weak_return[b]),
         .wt_snoop_valid       (wt.snoop_valid[b]),
         .wt_snoop_idx         (wt.snoop_idx[b]),
         .wt_snoop_cancel      (wt.snoop_cancel[b]),

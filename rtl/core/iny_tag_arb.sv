@@ -27,6 +27,7 @@ module iny_tag_arb
     input  logic                       pick_snoop,
     input  bank_op_t                   pick_op,
     output logic                       pick_take,
+    input  logic                       snoop_waiting,                 // a woken snoop is ready in the replay buffer
 
     // pipeline state
     input logic     s1_valid,
@@ -43,14 +44,22 @@ module iny_tag_arb
     input logic     dop_credit,
 
     // replay occupancy and control
-    input  entry_count_t free_count,
-    input  entry_count_t wt_wait_count,
-    input  logic         alloc_enable,
-    input  logic         flush_hold,
-    output logic         credit_main,
-    output logic         credit_snoop,
-    output logic         tag_block,
-    output logic         tag_block_half,
+    input entry_count_t free_count,
+    input logic         alloc_enable,
+    input logic         flush_hold,
+    input logic         link_active,
+
+    // held write entry and weak slot
+    input  logic    write_entry_valid,
+    input  wr_trk_t write_entry_idx,
+    input  logic    weak_slot_valid,
+    output logic    claim_write,
+    output logic    claim_slot,
+    output logic    weak_head,          // a weak write waits at a lane head
+    output logic    credit_main,
+    output logic    credit_snoop,
+    output logic    tag_block,
+    output logic    tag_block_half,
 
     // S0 op
     output logic     s0_valid,
@@ -61,15 +70,15 @@ module iny_tag_arb
   credit_t credits;
   logic [1:0] new_axi_inflight;
   logic [1:0] new_snoop_inflight;
-  logic [1:0] new_write_inflight;
   logic axi_room;
   logic snoop_room;
-  logic write_room;
 
   logic install_ok;
   logic install_due;
   logic install_starved;
   snoop_run_t snoops_passed;
+  woken_wait_t woken_waited;
+  logic woken_due;
   logic install_first;
   logic snoop_ok;
   logic replay_snoop_ok;
@@ -78,6 +87,9 @@ module iny_tag_arb
   logic maint_ok;
   logic [NumOpLanes-1:0] port_ok;
   logic [NumOpLanes-1:0] port_grant;
+  logic [NumOpLanes-1:0] port_weak;
+  logic claim_ok;
+  logic weak_claim_ok;
 
   logic take_snoop_slot;
   logic take_replay_snoop;
@@ -117,17 +129,12 @@ module iny_tag_arb
     new_snoop_inflight = 2'(new_op(s1_valid, s1_op.replay, s1_op.src, SRC_SNOOP)) +
         2'(new_op(s2_valid, s2_op.replay, s2_op.src, SRC_SNOOP)) +
         2'(new_op(s3_valid, s3_op.replay, s3_op.src, SRC_SNOOP));
-    new_write_inflight =
-        2'(new_op(s1_valid, s1_op.replay, s1_op.src, SRC_PORT) && uncached_write(s1_op.kind, alloc_enable)) +
-        2'(new_op(s2_valid, s2_op.replay, s2_op.src, SRC_PORT) && uncached_write(s2_op.kind, alloc_enable)) +
-        2'(new_op(s3_valid, s3_op.replay, s3_op.src, SRC_PORT) && uncached_write(s3_op.kind, alloc_enable));
   end
 
   // Every new op in S1..S3 may need a replay entry, and snoops keep a reserve of their own.
   assign snoop_room = free_count > entry_count_t'(new_axi_inflight) + entry_count_t'(new_snoop_inflight);
   assign axi_room = free_count > entry_count_t'(new_axi_inflight) + entry_count_t'(new_snoop_inflight) +
       entry_count_t'(SnoopParkReserve);
-  assign write_room = (wt_wait_count + entry_count_t'(new_write_inflight)) < entry_count_t'(ReplayWriteWaitMax);
 
   assign credit_main = credits > credit_t'(DataQueueSnoopReserve);
   assign credit_snoop = credits != '0;
@@ -153,29 +160,53 @@ module iny_tag_arb
       maint.set[0]
   ) && (maint.kind == MOP_INVALIDATE ? sweep_room : credit_main);
 
+  // A write that needs its own write tracker goes only with the bank's write entry, and a weak one also with the
+  // weak slot. Otherwise it waits at its lane head and never replays for them. Ops that will fail claim nothing.
+  assign claim_ok = write_entry_valid;
+  assign weak_claim_ok = write_entry_valid && weak_slot_valid;
+
   for (genvar p = 0; p < NumOpLanes; p++) begin : g_port_ok
     logic port_parity;
+    logic needs_entry;
+    logic entry_ok;
     assign port_parity = port_op[p].line[BankW];
+    assign needs_entry = link_active && !port_op[p].inactive && uncached_write(port_op[p].kind, alloc_enable);
+    assign entry_ok = !needs_entry || ((port_op[p].kind == LOP_WR_WEAK) ? weak_claim_ok : claim_ok);
+    assign port_weak[p] = port_valid[p] && (port_op[p].kind == LOP_WR_WEAK) && !port_op[p].inactive;
     assign port_ok[p] = port_valid[p] && !tag_half_busy(
         port_parity
-    ) && credit_main && axi_room && !flush_hold && (write_room || !uncached_write(
-        port_op[p].kind, alloc_enable
-    ));
+    ) && credit_main && axi_room && !flush_hold && entry_ok;
   end
 
+
   // CHOICE
-  // Snoops, woken snoops first, go ahead of installs, and both ahead of everything else. An install goes first when
-  // a new snoop waits for its line, or when it has let InstallSnoopMax snoops pass.
+  // Snoops go ahead of installs, and both ahead of everything else. A new snoop goes ahead of a woken one until
+  // WokenSnoopWait new snoops have passed a ready woken one. An install goes first when the new snoop in turn
+  // waits for its line, or when it has let InstallSnoopMax snoops pass.
+  assign woken_due = replay_snoop_ok && (woken_waited == woken_wait_t'(WokenSnoopWait));
   assign install_starved = (snoops_passed == snoop_run_t'(InstallSnoopMax));
-  assign install_due = install_ok && ((install_first && !replay_snoop_ok) || install_starved);
+  assign install_due = install_ok && ((install_first && !woken_due) || install_starved);
   assign take_snoop_slot = snoop_slot_ok && !install_due;
-  assign take_replay_snoop = take_snoop_slot && replay_snoop_ok;
-  assign take_snoop = take_snoop_slot && !replay_snoop_ok;
+  assign take_snoop = take_snoop_slot && snoop_ok && !woken_due;
+  assign take_replay_snoop = take_snoop_slot && !take_snoop;
   assign take_install = install_ok && !take_snoop_slot;
   assign take_replay = !take_snoop_slot && !take_install && pick_valid && !pick_snoop;
   assign take_redo = !take_snoop_slot && !take_install && !take_replay && redo_ok;
   assign take_maint = !take_snoop_slot && !take_install && !take_replay && !take_redo && maint_ok;
   assign take_port = !take_snoop_slot && !take_install && !take_replay && !take_redo && !take_maint && (port_ok != '0);
+
+  // WOKEN SNOOP TURN
+  // Only cycles that take a new snoop past a ready woken one count, so stalls of the bank give no turn and a burst
+  // of new snoops lets one woken snoop in after every WokenSnoopWait of them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      woken_waited <= '0;
+    end else if (take_replay_snoop || !snoop_waiting) begin
+      woken_waited <= '0;
+    end else if (take_snoop && woken_waited != woken_wait_t'(WokenSnoopWait)) begin
+      woken_waited <= woken_waited + 1'b1;
+    end
+  end
 
   // INSTALL STARVATION COUNT
   always_ff @(posedge clk) begin
@@ -199,6 +230,8 @@ module iny_tag_arb
   );
 
   assign port_ready = take_port ? port_grant : '0;
+  // The weak write taken now no longer waits, so it raises no want for the next cycle.
+  assign weak_head = ((port_weak & ~port_ready) != '0);
   assign install_ready = take_install;
   assign snoop_ready = take_snoop;
   assign maint_ready = take_maint;
@@ -258,13 +291,22 @@ module iny_tag_arb
     maint_bank_op.mop = take_redo ? MOP_INVALIDATE : maint.kind;
   end
 
+  // The claim rides with the op to S3, which allocates with it or gives it back.
   always_comb begin
     s0_op = port_pick_op;
     if (take_snoop) s0_op = snoop_op;
     else if (take_replay_snoop || take_replay) s0_op = pick_op;
     else if (take_install) s0_op = install_op;
     else if (take_redo || take_maint) s0_op = maint_bank_op;
+    s0_op.alloc_enable = alloc_enable;
+    s0_op.claim = (take_port || take_replay) && link_active && !s0_op.inactive &&
+        uncached_write(s0_op.kind, alloc_enable);
+    s0_op.claim_idx = write_entry_idx;
+    s0_op.claim_weak = s0_op.claim && (s0_op.kind == LOP_WR_WEAK);
   end
+
+  assign claim_write = s0_op.claim;
+  assign claim_slot = s0_op.claim_weak;
 
   assign s0_valid = take_snoop_slot || take_install || take_replay || take_redo || take_maint || take_port;
   assign s0_reads_tags = s0_valid && !take_install;

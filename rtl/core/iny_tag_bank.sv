@@ -48,14 +48,22 @@ module iny_tag_bank
     input  logic       [NumWrTrk-1:0] wt_pull_committed,
     input  logic       [NumWrTrk-1:0] wt_data_left,
     input  logic       [NumWrTrk-1:0] wt_orphaned,
-    input  logic                      wt_weak_room,        // weak writes hold fewer trackers than the cap
-    input  logic                      wt_weak_freed,       // a weak write tracker retired last cycle
-    output logic                      wt_alloc_req,
-    output logic                      wt_alloc_req_weak,
-    input  logic                      wt_alloc_gnt,
-    input  wr_trk_t                   wt_alloc_idx,
+    output logic                      wt_held_write_valid,
+    output logic                      wt_held_victim_valid,
+    input  logic                      wt_refill_write,
+    input  logic                      wt_refill_victim,
+    input  wr_trk_t                   wt_refill_idx,
+    input  logic                      wt_held_drop,
     output logic                      wt_alloc_valid,
+    output wr_trk_t                   wt_alloc_idx,
     output wr_alloc_t                 wt_alloc,
+    output logic                      wt_return_valid,
+    output wr_trk_t                   wt_return_idx,
+    output logic                      wt_weak_want,
+    output logic                      wt_weak_slot_valid,
+    input  logic                      wt_weak_grant,
+    input  logic                      wt_weak_recall,
+    output logic                      wt_weak_return,
     output logic                      wt_snoop_valid,
     output wr_trk_t                   wt_snoop_idx,
     output logic                      wt_snoop_cancel,
@@ -138,8 +146,22 @@ module iny_tag_bank
   logic pick_snoop;
   logic pick_take;
   bank_op_t pick_op;
+  logic snoop_waiting;
   entry_count_t free_count;
-  entry_count_t wt_wait_count;
+  logic write_entry_valid;
+  wr_trk_t write_entry_idx;
+  logic victim_valid_q;
+  wr_trk_t victim_entry_idx;
+  logic victim_entry_valid;
+  logic claim_write;
+  logic claim_slot;
+  logic weak_head;
+  logic weak_ready;
+  logic victim_take;
+  logic slot_return;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic claim_missing;  // read by the bound checker only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s0_valid;
   logic s0_reads_tags;
   bank_op_t s0_op;
@@ -149,49 +171,85 @@ module iny_tag_bank
   logic sweep_room;
 
   iny_tag_arb u_arb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .port_valid      (port_valid),
-      .port_op         (port_op),
-      .port_ready      (port_ready),
-      .install_valid   (rt_install_valid),
-      .install         (rt_install),
-      .install_ready   (rt_install_ready),
-      .snoop_valid     (snp_op_valid),
-      .snoop           (snp_op),
-      .snoop_ready     (snp_op_ready),
-      .maint_valid     (maint_op_valid),
-      .maint           (maint_op),
-      .maint_ready     (maint_op_ready),
-      .sweep_redo_valid(sweep_redo_valid),
-      .sweep_redo_set  (sweep_redo_set),
-      .sweep_redo_take (sweep_redo_take),
-      .sweep_room      (sweep_room),
-      .pick_valid      (pick_valid),
-      .pick_snoop      (pick_snoop),
-      .pick_op         (pick_op),
-      .pick_take       (pick_take),
-      .s1_valid        (s1_valid),
-      .s2_valid        (s2_valid),
-      .s3_valid        (s3_valid),
-      .s1_op           (s1_op),
-      .s2_op           (s2_op),
-      .s3_op           (s3_op),
-      .s3_tag_may_write(s3_tag_may_write),
-      .dop_valid       (dop_valid),
-      .dop_credit      (dop_credit),
-      .free_count      (free_count),
-      .wt_wait_count   (wt_wait_count),
-      .alloc_enable    (ctrl.alloc_enable),
-      .flush_hold      (flush_hold),
-      .credit_main     (credit_main),
-      .credit_snoop    (credit_snoop),
-      .tag_block       (tag_block),
-      .tag_block_half  (tag_block_half),
-      .s0_valid        (s0_valid),
-      .s0_op           (s0_op),
-      .s0_reads_tags   (s0_reads_tags)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_valid       (port_valid),
+      .port_op          (port_op),
+      .port_ready       (port_ready),
+      .install_valid    (rt_install_valid),
+      .install          (rt_install),
+      .install_ready    (rt_install_ready),
+      .snoop_valid      (snp_op_valid),
+      .snoop            (snp_op),
+      .snoop_ready      (snp_op_ready),
+      .maint_valid      (maint_op_valid),
+      .maint            (maint_op),
+      .maint_ready      (maint_op_ready),
+      .sweep_redo_valid (sweep_redo_valid),
+      .sweep_redo_set   (sweep_redo_set),
+      .sweep_redo_take  (sweep_redo_take),
+      .sweep_room       (sweep_room),
+      .pick_valid       (pick_valid),
+      .pick_snoop       (pick_snoop),
+      .pick_op          (pick_op),
+      .pick_take        (pick_take),
+      .snoop_waiting    (snoop_waiting),
+      .s1_valid         (s1_valid),
+      .s2_valid         (s2_valid),
+      .s3_valid         (s3_valid),
+      .s1_op            (s1_op),
+      .s2_op            (s2_op),
+      .s3_op            (s3_op),
+      .s3_tag_may_write (s3_tag_may_write),
+      .dop_valid        (dop_valid),
+      .dop_credit       (dop_credit),
+      .free_count       (free_count),
+      .alloc_enable     (ctrl.alloc_enable),
+      .flush_hold       (flush_hold),
+      .link_active      (link_active),
+      .write_entry_valid(write_entry_valid),
+      .write_entry_idx  (write_entry_idx),
+      .weak_slot_valid  (wt_weak_slot_valid),
+      .claim_write      (claim_write),
+      .claim_slot       (claim_slot),
+      .weak_head        (weak_head),
+      .credit_main      (credit_main),
+      .credit_snoop     (credit_snoop),
+      .tag_block        (tag_block),
+      .tag_block_half   (tag_block_half),
+      .s0_valid         (s0_valid),
+      .s0_op            (s0_op),
+      .s0_reads_tags    (s0_reads_tags)
   );
+
+  // HELD WRITE ENTRIES AND WEAK SLOT
+  iny_tag_held u_held (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .refill_write  (wt_refill_write),
+      .refill_victim (wt_refill_victim),
+      .refill_idx    (wt_refill_idx),
+      .held_drop     (wt_held_drop),
+      .write_valid   (write_entry_valid),
+      .write_idx     (write_entry_idx),
+      .victim_valid  (victim_valid_q),
+      .victim_idx    (victim_entry_idx),
+      .slot_valid    (wt_weak_slot_valid),
+      .claim_write   (claim_write),
+      .claim_slot    (claim_slot),
+      .victim_take   (victim_take),
+      .weak_waiting  (weak_head || weak_ready),
+      .weak_grant    (wt_weak_grant),
+      .weak_recall   (wt_weak_recall),
+      .slot_return_s3(slot_return),
+      .weak_want     (wt_weak_want),
+      .weak_return   (wt_weak_return)
+  );
+
+  assign wt_held_write_valid  = write_entry_valid;
+  assign wt_held_victim_valid = victim_valid_q;
+  // The abort frees every held entry in its own cycle, so S3 must not take one then.
+  assign victim_entry_valid   = victim_valid_q && !wt_held_drop;
 
   // ARRAYS
 
@@ -259,10 +317,19 @@ module iny_tag_bank
     end
   end
 
+  // A link abort takes back the entries claimed by ops in flight, which then neither allocate nor return them.
   always_ff @(posedge clk) begin
     s1_op <= s0_op;
     s2_op <= s1_op;
     s3_op <= s2_op;
+    if (wt_held_drop) begin
+      s1_op.claim <= 1'b0;
+      s1_op.claim_weak <= 1'b0;
+      s2_op.claim <= 1'b0;
+      s2_op.claim_weak <= 1'b0;
+      s3_op.claim <= 1'b0;
+      s3_op.claim_weak <= 1'b0;
+    end
   end
 
   assign s1_searches = s1_valid && (s1_op.src == SRC_PORT || s1_op.src == SRC_SNOOP);
@@ -341,44 +408,42 @@ module iny_tag_bank
   iny_tag_lookup #(
       .Bank(Bank)
   ) u_lookup (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s2_valid         (s2_valid),
-      .s2_op            (s2_op),
-      .s2_tag_row       (s2_tag_fwd),
-      .s2_state_word    (s2_state_fwd),
-      .s2_tail_valid    (s2_tail_valid),
-      .s2_tail_entry    (s2_tail_entry),
-      .rt_match_valid   (rt_match_valid),
-      .rt_match_idx     (rt_match_idx),
-      .wt_match_valid   (wt_match_valid),
-      .wt_match_idx     (wt_match_idx),
-      .wt_retiring      (wt_retiring),
-      .clf_match_valid  (clf_match_valid),
-      .clf_match_idx    (clf_match_idx),
-      .clf_retiring     (clf_retiring),
-      .rt_retire_valid  (rt_retire_valid),
-      .rt_retire_idx    (rt_retire_idx),
-      .rt_alloc_valid   (rt_alloc_valid),
-      .rt_alloc_line    (rt_alloc.line),
-      .wt_alloc_valid   (wt_alloc_valid),
-      .wt_alloc_line    (wt_alloc.line),
-      .wt_alloc_idx     (wt_alloc_idx),
-      .clf_alloc_valid  (clf_alloc_valid),
-      .clf_alloc_line   (s3_op.line),
-      .park_valid       (replay_park),
-      .park_line        (s3_op.line),
-      .park_entry       (replay_park_entry),
-      .free_valid       (replay_free),
-      .free_entry       (s3_op.entry),
-      .wt_alloc_req     (wt_alloc_req),
-      .wt_alloc_req_weak(wt_alloc_req_weak),
-      .clf_req          (clf_req),
-      .ctrl             (ctrl),
-      .link_active      (link_active),
-      .flush_hold       (flush_hold),
-      .s3               (s3),
-      .s3_tag_may_write (s3_tag_may_write)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s2_valid        (s2_valid),
+      .s2_op           (s2_op),
+      .s2_tag_row      (s2_tag_fwd),
+      .s2_state_word   (s2_state_fwd),
+      .s2_tail_valid   (s2_tail_valid),
+      .s2_tail_entry   (s2_tail_entry),
+      .rt_match_valid  (rt_match_valid),
+      .rt_match_idx    (rt_match_idx),
+      .wt_match_valid  (wt_match_valid),
+      .wt_match_idx    (wt_match_idx),
+      .wt_retiring     (wt_retiring),
+      .clf_match_valid (clf_match_valid),
+      .clf_match_idx   (clf_match_idx),
+      .clf_retiring    (clf_retiring),
+      .rt_retire_valid (rt_retire_valid),
+      .rt_retire_idx   (rt_retire_idx),
+      .rt_alloc_valid  (rt_alloc_valid),
+      .rt_alloc_line   (rt_alloc.line),
+      .wt_alloc_valid  (wt_alloc_valid),
+      .wt_alloc_line   (wt_alloc.line),
+      .wt_alloc_idx    (wt_alloc_idx),
+      .clf_alloc_valid (clf_alloc_valid),
+      .clf_alloc_line  (s3_op.line),
+      .park_valid      (replay_park),
+      .park_line       (s3_op.line),
+      .park_entry      (replay_park_entry),
+      .free_valid      (replay_free),
+      .free_entry      (s3_op.entry),
+      .clf_req         (clf_req),
+      .ctrl            (ctrl),
+      .link_active     (link_active),
+      .flush_hold      (flush_hold),
+      .s3              (s3),
+      .s3_tag_may_write(s3_tag_may_write)
   );
 
   // S3 DECISION
@@ -387,7 +452,7 @@ module iny_tag_bank
   logic wt_dropped_live;
   logic clf_match_live;
   logic clf_dropped_live;
-  logic wt_all_busy;
+  logic s3_claim;
   leave_e leave;
   wait_e leave_wait;
   wait_idx_t leave_wait_idx;
@@ -398,6 +463,7 @@ module iny_tag_bank
   assign wt_dropped_live = s3.wt_dropped || (s3.wt_match && wt_retiring[s3.wt_idx]);
   assign clf_match_live = s3.clf_match && !clf_retiring[s3.clf_idx];
   assign clf_dropped_live = s3.clf_dropped || (s3.clf_match && clf_retiring[s3.clf_idx]);
+  assign s3_claim = s3_op.claim && !wt_held_drop;
 
   iny_tag_decide u_decide (
       .valid             (s3_valid),
@@ -438,8 +504,11 @@ module iny_tag_bank
       .tail_entry        (s3.tail_entry),
       .keep_ways         (sweep_keep_ways),
       .rt_free_valid     (rt_free_valid),
-      .wt_gnt            (wt_alloc_gnt),
-      .wt_gnt_idx        (wt_alloc_idx),
+      .claim             (s3_claim),
+      .claim_idx         (s3_op.claim_idx),
+      .claim_weak        (s3_claim && s3_op.claim_weak),
+      .victim_entry_valid(victim_entry_valid),
+      .victim_entry_idx  (victim_entry_idx),
       .clf_gnt           (clf_gnt),
       .ctrl              (ctrl),
       .link_active       (link_active),
@@ -454,7 +523,12 @@ module iny_tag_bank
       .rt_retire_valid   (rt_retire_valid),
       .rt_retire_idx     (rt_retire_idx),
       .wt_alloc_valid    (wt_alloc_valid),
+      .wt_alloc_idx      (wt_alloc_idx),
       .wt_alloc          (wt_alloc),
+      .victim_take       (victim_take),
+      .return_valid      (wt_return_valid),
+      .slot_return       (slot_return),
+      .claim_missing     (claim_missing),
       .wt_snoop_valid    (wt_snoop_valid),
       .wt_snoop_idx      (wt_snoop_idx),
       .wt_snoop_cancel   (wt_snoop_cancel),
@@ -479,62 +553,54 @@ module iny_tag_bank
   );
 
   assign wt_snoop_uqid   = s3_op.snp_uqid;
+  assign wt_return_idx   = s3_op.claim_idx;
   assign clf_alloc_line  = s3_op.line;
   assign clf_alloc_port  = s3_op.port;
   assign clf_alloc_burst = s3_op.burst;
 
   // REPLAY BUFFER
-
-  // Registered to keep the 64-input AND out of the wake path. A wait that misses a free tracker
-  // for one cycle wakes a cycle later.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wt_all_busy <= 1'b0;
-    end else begin
-      wt_all_busy <= (wt_busy == '1);
-    end
-  end
-
   iny_tag_replay u_replay (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tag_block      (tag_block),
-      .tag_block_half (tag_block_half),
-      .credit_main    (credit_main),
-      .credit_snoop   (credit_snoop),
-      .hold_axi       (flush_hold),
-      .pick_valid     (pick_valid),
-      .pick_snoop     (pick_snoop),
-      .pick_op        (pick_op),
-      .pick_take      (pick_take),
-      .cam_valid      (s1_valid && s1_op.src == SRC_PORT && !s1_op.replay),
-      .cam_line       (s1_op.line),
-      .tail_valid     (s2_tail_valid),
-      .tail_entry     (s2_tail_entry),
-      .leave          (s3_valid ? leave : LEAVE_NONE),
-      .leave_op       (s3_op),
-      .leave_wait     (leave_wait),
-      .leave_wait_idx (leave_wait_idx),
-      .leave_chain    (leave_chain),
-      .leave_tail     (s3.tail_entry),
-      .link_active    (link_active),
-      .rt_retire_valid(rt_retire_valid),
-      .rt_retire_idx  (rt_retire_idx),
-      .rt_orphaned    (rt_orphaned),
-      .rt_free_valid  (rt_free_valid),
-      .wt_retiring    (wt_retiring),
-      .wt_orphaned    (wt_orphaned),
-      .wt_all_busy    (wt_all_busy),
-      .wt_weak_room   (wt_weak_room),
-      .wt_weak_freed  (wt_weak_freed),
-      .clf_retiring   (clf_retiring),
-      .clf_orphaned   (clf_orphaned),
-      .clf_all_busy   (clf_busy == '1),
-      .free_count     (free_count),
-      .wt_wait_count  (wt_wait_count),
-      .park_tail      (replay_park),
-      .park_entry     (replay_park_entry),
-      .free_event     (replay_free)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tag_block         (tag_block),
+      .tag_block_half    (tag_block_half),
+      .credit_main       (credit_main),
+      .credit_snoop      (credit_snoop),
+      .hold_axi          (flush_hold),
+      .alloc_enable      (ctrl.alloc_enable),
+      .write_entry_valid (write_entry_valid),
+      .weak_slot_valid   (wt_weak_slot_valid),
+      .pick_valid        (pick_valid),
+      .pick_snoop        (pick_snoop),
+      .pick_op           (pick_op),
+      .pick_take         (pick_take),
+      .snoop_waiting     (snoop_waiting),
+      .weak_ready        (weak_ready),
+      .cam_valid         (s1_valid && s1_op.src == SRC_PORT && !s1_op.replay),
+      .cam_line          (s1_op.line),
+      .tail_valid        (s2_tail_valid),
+      .tail_entry        (s2_tail_entry),
+      .leave             (s3_valid ? leave : LEAVE_NONE),
+      .leave_op          (s3_op),
+      .leave_wait        (leave_wait),
+      .leave_wait_idx    (leave_wait_idx),
+      .leave_chain       (leave_chain),
+      .leave_tail        (s3.tail_entry),
+      .link_active       (link_active),
+      .rt_retire_valid   (rt_retire_valid),
+      .rt_retire_idx     (rt_retire_idx),
+      .rt_orphaned       (rt_orphaned),
+      .rt_free_valid     (rt_free_valid),
+      .wt_retiring       (wt_retiring),
+      .wt_orphaned       (wt_orphaned),
+      .victim_entry_valid(victim_entry_valid),
+      .clf_retiring      (clf_retiring),
+      .clf_orphaned      (clf_orphaned),
+      .clf_all_busy      (clf_busy == '1),
+      .free_count        (free_count),
+      .park_tail         (replay_park),
+      .park_entry        (replay_park_entry),
+      .free_event        (replay_free)
   );
 
   // RECOVERY SWEEP

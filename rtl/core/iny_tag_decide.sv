@@ -50,8 +50,11 @@ module iny_tag_decide
 
     // resources
     input logic    rt_free_valid,
-    input logic    wt_gnt,
-    input wr_trk_t wt_gnt_idx,
+    input logic    claim,               // write entry claimed in S0, still held
+    input wr_trk_t claim_idx,
+    input logic    claim_weak,          // weak slot claimed with it
+    input logic    victim_entry_valid,  // victim register of the bank
+    input wr_trk_t victim_entry_idx,
     input logic    clf_gnt,
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -73,7 +76,12 @@ module iny_tag_decide
     output logic      rt_retire_valid,
     output rd_trk_t   rt_retire_idx,
     output logic      wt_alloc_valid,
+    output wr_trk_t   wt_alloc_idx,
     output wr_alloc_t wt_alloc,
+    output logic      victim_take,
+    output logic      return_valid,        // claimed entry given back unused
+    output logic      slot_return,         // claimed weak slot given back unused
+    output logic      claim_missing,       // a write reached an allocation without its claim
     output logic      wt_snoop_valid,
     output wr_trk_t   wt_snoop_idx,
     output logic      wt_snoop_cancel,
@@ -121,6 +129,7 @@ module iny_tag_decide
   logic park_behind;
   logic orphan_match;
   logic install_abort;
+  logic use_claim;  // the allocation takes the claimed entry, else the victim entry
 
   // line state and PLRU updates merged into one masked write
   logic way_write;
@@ -174,6 +183,8 @@ module iny_tag_decide
     rt_retire_idx = op.rd_trk;
     wt_alloc_valid = 1'b0;
     wt_alloc = '0;
+    use_claim = 1'b0;
+    claim_missing = 1'b0;
     wt_snoop_valid = 1'b0;
     wt_snoop_idx = wt_idx;
     wt_snoop_cancel = 1'b0;
@@ -318,7 +329,7 @@ module iny_tag_decide
             end else if (!rt_free_valid) begin
               leave = LEAVE_PARK;
               leave_wait = WAIT_RT_ALLOC;
-            end else if (evict_leaves && !wt_gnt) begin
+            end else if (evict_leaves && !victim_entry_valid) begin
               leave = LEAVE_PARK;
               leave_wait = WAIT_WT_FREE;
             end else begin
@@ -340,12 +351,19 @@ module iny_tag_decide
             end
 
           end else begin
-            // Weak, strong and flush writes evict a present line first, then park on that evict.
+            // Weak, strong and flush writes evict a present line first, then park on that evict. An uncached write
+            // sends the evict on its claimed entry, a flush write on the victim entry. A write that lost its claim
+            // to a link abort only replays.
             if (hit_leaves) begin
-              if (!wt_gnt) begin
+              if (uncached_class && !claim) begin
+                claim_missing = 1'b1;
+                leave = LEAVE_PARK;
+                leave_wait = WAIT_NONE;
+              end else if (!uncached_class && !victim_entry_valid) begin
                 leave = LEAVE_PARK;
                 leave_wait = WAIT_WT_FREE;
               end else begin
+                use_claim = uncached_class;
                 ev_eviction = 1'b1;
                 evict = 1'b1;
                 way_write = 1'b1;
@@ -353,14 +371,16 @@ module iny_tag_decide
                 way_state = LINE_I;
                 leave = LEAVE_PARK;
                 leave_wait = WAIT_WT;
-                leave_wait_idx = wait_idx_t'(wt_gnt_idx);
+                leave_wait_idx = wait_idx_t'(uncached_class ? claim_idx : victim_entry_idx);
               end
 
             end else if (uncached_class) begin
-              if (!wt_gnt) begin
+              if (!claim) begin
+                claim_missing = 1'b1;
                 leave = LEAVE_PARK;
-                leave_wait = WAIT_WT_FREE;
+                leave_wait = WAIT_NONE;
               end else begin
+                use_claim = 1'b1;
                 ev_eviction = hit_clean;
                 way_write = hit_clean;
                 way_index = hit_way;
@@ -379,7 +399,7 @@ module iny_tag_decide
                 wt_alloc.burst = op.burst;
                 dop_valid = 1'b1;
                 dop.kind = DOP_COPY_WRITE;
-                dop.wr_trk = wt_gnt_idx;
+                dop.wr_trk = claim_idx;
               end
 
             end else if (!clf_gnt) begin
@@ -520,7 +540,7 @@ module iny_tag_decide
           // One line per op. A line that must leave with a message and finds no write tracker
           // is left for the next pass.
           if (op.mop == MOP_FLUSH && link_active && flush_valid) begin
-            if (evict_leaves && !wt_gnt) begin
+            if (evict_leaves && !victim_entry_valid) begin
               flush_again = 1'b1;
             end else begin
               flush_again = flush_more;
@@ -550,10 +570,18 @@ module iny_tag_decide
         dop.kind = DOP_VICTIM;
         dop.line = evict_line;
         dop.way = evict_way;
-        dop.wr_trk = wt_gnt_idx;
+        dop.wr_trk = use_claim ? claim_idx : victim_entry_idx;
       end
     end
   end
+
+  // WRITE ENTRY USE
+  // An entry claimed in S0 and not allocated goes back, and so does its weak slot. A slot is used only by the weak
+  // write's own tracker, never by an evict sent on its entry.
+  assign wt_alloc_idx = use_claim ? claim_idx : victim_entry_idx;
+  assign victim_take = wt_alloc_valid && !use_claim;
+  assign return_valid = valid && claim && !(wt_alloc_valid && use_claim);
+  assign slot_return = valid && claim_weak && !(wt_alloc_valid && wt_alloc.weak_write);
 
   // LOOKUP EVENTS
   // Counted at the first S3 of an AXI op by the state found then, so a parked op that hits later

@@ -1,4 +1,4 @@
-// S2 of one tag bank: tag compare, victim, tracker matches, tracker requests and the S3 lookup register.
+// S2 of one tag bank: tag compare, victim, tracker matches, the CLFlush request and the S3 lookup register.
 module iny_tag_lookup
   import iny_pkg::*;
   import iny_tag_pkg::*;
@@ -44,9 +44,7 @@ module iny_tag_lookup
     input logic       free_valid,       // replayed op leaves its entry
     input entry_t     free_entry,
 
-    // tracker requests for S3
-    output logic wt_alloc_req,
-    output logic wt_alloc_req_weak,
+    // CLFlush tracker request for S3
     output logic clf_req,
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -239,40 +237,19 @@ module iny_tag_lookup
     end
   end
 
-  // TRACKER REQUESTS
-  // A write tracker is asked for any uncached write, for a miss whose victim leaves with a message,
-  // for a flush write that finds its line and for a flush sweep line that leaves. An op that then
-  // parks lets the grant go unused. No port op asks while the whole-cache flush holds allocation.
+  // CLFLUSH REQUEST
+  // A flush write that finds no line leaving asks for a CLFlush tracker. No port op asks while the whole-cache flush
+  // holds allocation.
   assign policy = (ctrl.clean_policy == CLEAN_EVICT_NO_DATA || ctrl.clean_policy == CLEAN_EVICT) ?
       ctrl.clean_policy : CLEAN_SILENT;
 
   always_comb begin
-    logic victim_leaves;
     logic hit_clean;
     logic hit_leaves;
-    logic hit_owned;
-    victim_leaves = (s2_victim_state == LINE_M) ||
-        ((s2_victim_state == LINE_S || s2_victim_state == LINE_E) && policy != CLEAN_SILENT);
     hit_clean = s2_hit && (s2_hit_state == LINE_S || s2_hit_state == LINE_E);
     hit_leaves = (s2_hit && s2_hit_state == LINE_M) || (hit_clean && policy != CLEAN_SILENT);
-    hit_owned = s2_hit && (s2_hit_state == LINE_M || s2_hit_state == LINE_E);
-    wt_alloc_req = 1'b0;
-    wt_alloc_req_weak = 1'b0;
-    clf_req = 1'b0;
-    if (s2_valid && s2_op.src == SRC_PORT && link_active && !s2_op.inactive && !flush_hold) begin
-      if (s2_op.kind == LOP_FLUSH) begin
-        wt_alloc_req = hit_leaves;
-        clf_req = !hit_leaves && !s2_pending;
-      end else if (uncached_write(s2_op.kind, ctrl.alloc_enable) && !(s2_op.kind == LOP_WR_OWN && hit_owned)) begin
-        wt_alloc_req = 1'b1;
-        wt_alloc_req_weak = (s2_op.kind == LOP_WR_WEAK) && !hit_leaves;
-      end else if (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) begin
-        wt_alloc_req = ctrl.alloc_enable && !s2_hit && !s2_pending && victim_leaves;
-      end
-    end
-    if (s2_valid && s2_op.src == SRC_MAINT && s2_op.mop == MOP_FLUSH && link_active) begin
-      wt_alloc_req = s2_flush_valid && ((s2_flush_state == LINE_M) || policy != CLEAN_SILENT);
-    end
+    clf_req = s2_valid && s2_op.src == SRC_PORT && link_active && !s2_op.inactive && !flush_hold &&
+        s2_op.kind == LOP_FLUSH && !hit_leaves && !s2_pending;
   end
 
   // S3 REGISTER
@@ -281,7 +258,7 @@ module iny_tag_lookup
       s3_tag_may_write <= 1'b0;
     end else begin
       s3_tag_may_write <= s2_valid && s2_op.src == SRC_PORT && (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) &&
-          !s2_hit && ctrl.alloc_enable;
+          !s2_hit && s2_op.alloc_enable;
     end
   end
 
@@ -311,7 +288,7 @@ module iny_tag_lookup
     s3.trk_fresh <= clf_new || rt_new;
     s3.tail_valid <= tail_valid_fwd;
     s3.tail_entry <= tail_entry_fwd;
-    s3.alloc_enable <= ctrl.alloc_enable;
+    s3.alloc_enable <= s2_op.alloc_enable;
   end
 
 endmodule

@@ -9,6 +9,8 @@ package iny_tag_pkg;
   localparam int unsigned SnoopParkReserve = 2;  // replay entries only snoops may take
   localparam int unsigned InstallSnoopMax = 4;  // snoops a waiting install lets pass
   localparam int unsigned SnoopRunW = $clog2(InstallSnoopMax + 1);
+  localparam int unsigned WokenSnoopWait = 8;  // new snoops a ready woken snoop lets pass
+  localparam int unsigned WokenWaitW = $clog2(WokenSnoopWait + 1);
   localparam int unsigned StateW = 3;
   localparam int unsigned StateWordW = 64;
   localparam int unsigned PlruLsb = NumWays * StateW;
@@ -20,6 +22,7 @@ package iny_tag_pkg;
   typedef logic [EntryCountW-1:0] entry_count_t;
   typedef logic [CreditW-1:0] credit_t;
   typedef logic [SnoopRunW-1:0] snoop_run_t;
+  typedef logic [WokenWaitW-1:0] woken_wait_t;
   typedef logic [StateWordW-1:0] state_word_t;
   typedef logic [TagRowW-1:0] tag_row_t;
   typedef logic [NumWays-1:0] way_vec_t;
@@ -36,6 +39,10 @@ package iny_tag_pkg;
     op_src_e src;
     logic replay;  // issued from the replay buffer
     entry_t entry;  // replay entry, valid with replay
+    logic alloc_enable;  // as seen in S0
+    logic claim;  // holds the write entry claimed in S0
+    wr_trk_t claim_idx;
+    logic claim_weak;  // holds a weak slot too
     lop_kind_e kind;  // port op, or the kind behind an install
     line_addr_t line;
     set_t set;
@@ -111,7 +118,7 @@ package iny_tag_pkg;
     WAIT_WT = 4'd2,  // write tracker retires
     WAIT_CLF = 4'd3,  // CLFlush tracker retires
     WAIT_ENTRY = 4'd4,  // older parked op of the line leaves
-    WAIT_WT_FREE = 4'd5,  // a write tracker frees, for weak writes a weak slot
+    WAIT_WT_FREE = 4'd5,  // the bank's victim register is refilled
     WAIT_RT_FREE = 4'd6,  // the bank's next install: any read tracker of the bank retires
     WAIT_CLF_FREE = 4'd7,  // any CLFlush tracker retires
     WAIT_RT_ALLOC = 4'd8  // a read tracker of the bank can be allocated
@@ -166,7 +173,7 @@ package iny_tag_pkg;
     return op;
   endfunction
 
-  // Ops that always wait for a write tracker, ownership writes included while allocation is off.
+  // Ops that claim a write entry in S0, ownership writes included while allocation is off.
   function automatic logic uncached_write(lop_kind_e kind, logic alloc_enable);
     return (kind == LOP_WR_WEAK) || (kind == LOP_WR_STRONG) || (kind == LOP_WR_OWN && !alloc_enable);
   endfunction

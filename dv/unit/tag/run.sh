@@ -29,6 +29,11 @@ tests=(
   "sweep_lost_lines 81"
   "alloc_hold_read 91"
   "alloc_hold_upgrade 92"
+  "alloc_four_banks 101"
+  "weak_caps 102"
+  "r31_weak_stream 103"
+  "r29_flush_held 104"
+  "r30_idle_timeout 105"
 )
 
 passed=0

@@ -11,6 +11,9 @@ module tb_iny_tag;
   localparam int SnoopParkBound = 40;  // cycles from an install to the parked snoop's answer
   localparam int WrWaitBound = 24;  // cycles from a write-tracker retire to the waiting op's decision
   localparam int AllocWakeBound = 10;  // cycles from the end of an allocation hold to the waiting op's decision
+  localparam int ClaimDelay = 3;  // cycles from the S0 claim of a write entry to its use or return in S3
+  localparam int RecallBound = 4;  // cycles from a weak recall to the return of every unclaimed slot
+  localparam int TimeoutTicks = 8;  // ticks of TIMEOUT_TICK after which a busy tracker times out
 
   // ROWS OF THE SNOOP TABLE
   typedef enum int {
@@ -145,6 +148,8 @@ module tb_iny_tag;
   op_rec_t ops[MaxOps];
   int num_ops;
   int port_q[NumPorts][$];
+  int port_rq[NumPorts][$];  // reads, on their own lane when split_lanes is set
+  bit split_lanes;
   int pending[$];  // accepted AXI ops not yet decided
   int s0_id[NumBanks][4];  // AXI op in S0 by cycle modulo 4
   int trigger_id;  // AXI op whose handshake schedules a write-tracker retire
@@ -193,11 +198,48 @@ module tb_iny_tag;
   wt_rec_t wts[NumWrTrk];
   bit wt_match_v[NumBanks];
   int wt_match_i[NumBanks];
-  int wt_prefer;
-  bit wt_grant_hold;
-  int wt_gnt_bank;  // grant driven this cycle, -1 for none
-  int wt_gnt_idx;
-  int wt_rr;
+  int wt_prefer;  // refilled first whenever it is free
+  int wt_exp_idx;  // entry the allocation under check must use
+
+  // ENTRIES HELD BY THE BANKS
+  // Each bank's write and victim register as the model fills them, -1 for empty. A claim shows as the write
+  // register going empty without an allocation, one cycle after the S0 edge.
+  int w_reg[NumBanks];
+  int v_reg[NumBanks];
+  int refill_w_now[NumBanks];  // refill driven this cycle, -1 for none
+  int refill_v_now[NumBanks];
+  bit refill_hold;  // no register is refilled
+  bit refill_hold_victim[NumBanks];
+  bit refill_victim_turn[NumBanks];  // both registers empty: the victim register is refilled next
+  bit wt_held[NumWrTrk];  // in a bank register or claimed by an op in flight
+  int held_since[NumWrTrk];
+  int claim_at[NumBanks][8];  // entry claimed in S0 at cycle c, kept at c % 8, -1 for none
+  bit claim_weak_at[NumBanks][8];
+  int claims[NumBanks];
+  int returns[NumBanks];
+  int wt_allocs_now;  // banks allocating in this cycle
+  int wt_allocs_max;
+  bit held_drop_now;
+
+  // WEAK SLOTS
+  // The model grants one slot per cycle, round robin, while slots out and weak trackers are below
+  // WEAK_WRITE_CAP. A bank granted in this cycle still shows its registered want, so it is skipped.
+  bit slot_reg[NumBanks];
+  int slot_since[NumBanks];
+  int bank_slots[NumBanks];  // granted and not consumed or returned
+  int slots_out;
+  int weak_busy;
+  int weak_busy_max;
+  int weak_grant_now;  // bank granted this cycle, -1 for none
+  int weak_rr;
+  bit weak_grant_hold;
+  bit weak_recall_now;
+  bit weak_recall_next;
+  int recall_cycle;
+  bit slot_s3_return[NumBanks];  // S3 gives a claimed slot back this cycle
+
+  // TIMEOUTS
+  int wt_life_max;  // longest tracker life from allocation to retire
   bit wt_hold_line[line_addr_t];  // new trackers of the line stay before issue
   int wt_issue_max;
   int wt_pull_max;
@@ -209,6 +251,11 @@ module tb_iny_tag;
 
   // MAINTENANCE AND CONTROL
   int sweep_set[NumBanks];
+  bit flushing;  // whole-cache flush: MOP_FLUSH per set, flush_hold high
+  int flush_set[NumBanks];
+  bit flush_busy[NumBanks];  // flush op of the bank in the pipeline
+  int flush_evictions;
+  int flush_agains;
   line_addr_t swept_lost[$];  // lines reported by sweep_lost
   bit sweeping;
   csr_ctrl_t ctrl;
@@ -382,7 +429,8 @@ module tb_iny_tag;
     ops[id].decide_cycle = -1;
     ops[id].first_hit = 1'b0;
     num_ops++;
-    port_q[port].push_back(id);
+    if (split_lanes && kind == LOP_READ) port_rq[port].push_back(id);
+    else port_q[port].push_back(id);
     return id;
   endfunction
 
@@ -456,7 +504,7 @@ module tb_iny_tag;
     w.last_retire = -1;
     w.drop = opcode inside {D2H_CLEAN_EVICT, D2H_CLEAN_EVICT_NO_DATA};
     w.cancelled = 1'b0;
-    if (wts[idx].busy) err($sformatf("testbench: write tracker %0d is busy", idx));
+    if (wts[idx].busy || wt_held[idx]) err($sformatf("testbench: write tracker %0d is busy or held by a bank", idx));
     wts[idx] = w;
   endfunction
 
@@ -486,7 +534,7 @@ module tb_iny_tag;
     csr.ctrl = ctrl;
     csr.ports_open = running && !sweeping;
     csr.link_active = link_active;
-    csr.flush_hold = 1'b0;
+    csr.flush_hold = flushing;
 
     // ports
     lineop.valid = '0;
@@ -496,6 +544,12 @@ module tb_iny_tag;
     for (int p = 0; p < NumPorts; p++) begin
       if (running && port_q[p].size() != 0 && ops[port_q[p][0]].not_before <= cycle) begin
         int id = port_q[p][0];
+        int lane = op_lane(p, ops[id].op);
+        lineop.valid[ops[id].bank][lane] = 1'b1;
+        lineop.op[ops[id].bank][lane] = ops[id].op;
+      end
+      if (running && port_rq[p].size() != 0 && ops[port_rq[p][0]].not_before <= cycle) begin
+        int id = port_rq[p][0];
         int lane = op_lane(p, ops[id].op);
         lineop.valid[ops[id].bank][lane] = 1'b1;
         lineop.op[ops[id].bank][lane] = ops[id].op;
@@ -557,9 +611,22 @@ module tb_iny_tag;
       end
     end
     wt.orphaned = '0;
-    wt.alloc_gnt = '0;
-    if (wt_gnt_bank >= 0) wt.alloc_gnt[wt_gnt_bank] = 1'b1;
-    wt.alloc_idx = wr_trk_t'(wt_gnt_idx);
+    wt.refill_write = '0;
+    wt.refill_victim = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      wt.refill_idx[b] = wr_trk_t'(rnd(NumWrTrk));
+      if (refill_w_now[b] >= 0) begin
+        wt.refill_write[b] = 1'b1;
+        wt.refill_idx[b]   = wr_trk_t'(refill_w_now[b]);
+      end else if (refill_v_now[b] >= 0) begin
+        wt.refill_victim[b] = 1'b1;
+        wt.refill_idx[b]    = wr_trk_t'(refill_v_now[b]);
+      end
+    end
+    wt.held_drop = held_drop_now;
+    wt.weak_grant = '0;
+    if (weak_grant_now >= 0) wt.weak_grant[weak_grant_now] = 1'b1;
+    wt.weak_recall = weak_recall_now;
 
     // snoops
     for (int b = 0; b < NumBanks; b++) begin
@@ -572,11 +639,17 @@ module tb_iny_tag;
       end
     end
 
-    // maintenance: the recovery sweep and idle CLFlush trackers
+    // maintenance: the recovery sweep, the whole-cache flush one set at a time, idle CLFlush trackers
     for (int b = 0; b < NumBanks; b++) begin
-      maint.op_valid[b] = running && sweeping && sweep_set[b] < SetsPerBank;
-      maint.op[b].kind = MOP_INVALIDATE;
-      maint.op[b].set = set_t'(sweep_set[b] % SetsPerBank);
+      if (flushing) begin
+        maint.op_valid[b] = running && !flush_busy[b] && flush_set[b] < SetsPerBank;
+        maint.op[b].kind  = MOP_FLUSH;
+        maint.op[b].set   = set_t'(flush_set[b] % SetsPerBank);
+      end else begin
+        maint.op_valid[b] = running && sweeping && sweep_set[b] < SetsPerBank;
+        maint.op[b].kind  = MOP_INVALIDATE;
+        maint.op[b].set   = set_t'(sweep_set[b] % SetsPerBank);
+      end
       maint.match_valid[b] = 1'b0;
       maint.match_idx[b] = '0;
     end
@@ -747,7 +820,7 @@ module tb_iny_tag;
       expect_dop(b, dop, dv, DOP_VICTIM, what);
       if (dv && dop.kind == DOP_VICTIM && (dop.set != set_of(
               victim_line
-          ) || int'(dop.way) != way || int'(dop.wr_trk) != wt_gnt_idx || dop.line != victim_line))
+          ) || int'(dop.way) != way || int'(dop.wr_trk) != wt_exp_idx || dop.line != victim_line))
         err($sformatf(
             "bank %0d: %s DOP_VICTIM set %0d way %0d wr_trk %0d line %s, expected %0d %0d %0d %s",
             b,
@@ -762,7 +835,7 @@ module tb_iny_tag;
                 victim_line
             ),
             way,
-            wt_gnt_idx,
+            wt_exp_idx,
             hex(
                 victim_line
             )
@@ -773,10 +846,19 @@ module tb_iny_tag;
   endtask
 
   task automatic alloc_wt(int b, int c, wr_alloc_t wa);
-    int idx = wt_gnt_idx;
+    int idx = wt_exp_idx;
+    if (idx < 0) return;
     if (wts[idx].busy) begin
       err($sformatf("bank %0d: write tracker %0d allocated while busy", b, idx));
       return;
+    end
+    wt_held[idx] = 1'b0;
+    wt_allocs_now++;
+    if (wa.weak_write) begin
+      weak_busy++;
+      if (weak_busy > weak_busy_max) weak_busy_max = weak_busy;
+      bank_slots[b]--;
+      slots_out--;
     end
     if (trace) $display("TRACE %0d bank %0d wt %0d alloc %s %s", c, b, idx, wa.opcode.name(), hex(wa.line));
     wts[idx].busy = 1'b1;
@@ -1179,6 +1261,11 @@ module tb_iny_tag;
           wt.snoop_cancel[b],
           wt.snoop_take_data[b]
       );
+    // A snoop answered at its first S3 is in the fast class, one that parked and was woken in the waiting class.
+    if (sr.waited != (c != snoops[sid].entry + 3))
+      err($sformatf("bank %0d: snoop of %s entered S0 at %0d, answered at %0d with waited %0b", b,
+                    hex(snoops[sid].op.line), snoops[sid].entry, c, sr.waited));
+    if (sr.waited) note_covered("snoop answered after a wake");
     snoops[sid].answered = 1'b1;
     snoops[sid].answer_cycle = c;
     snoops[sid].rsp = sr.rsp;
@@ -1458,7 +1545,7 @@ module tb_iny_tag;
               ));
         expect_dop(b, dop, dv, DOP_COPY_WRITE, what);
         if (dv && dop.kind == DOP_COPY_WRITE &&
-            (dop.port != ops[id].op.port || dop.wbuf_idx != ops[id].op.wbuf_idx || int'(dop.wr_trk) != wt_gnt_idx ||
+            (dop.port != ops[id].op.port || dop.wbuf_idx != ops[id].op.wbuf_idx || int'(dop.wr_trk) != wt_exp_idx ||
              dop.line != line))
           err($sformatf(
               "bank %0d: %s DOP_COPY_WRITE port %0d wbuf %0d wr_trk %0d, expected %0d %0d %0d",
@@ -1469,7 +1556,7 @@ module tb_iny_tag;
               dop.wr_trk,
               ops[id].op.port,
               ops[id].op.wbuf_idx,
-              wt_gnt_idx
+              wt_exp_idx
               ));
         if (rav || cv) err($sformatf("bank %0d: %s with read tracker or completion outputs", b, what));
         note_covered($sformatf("write tracker %s", op_exp.name()));
@@ -1519,6 +1606,49 @@ module tb_iny_tag;
     alloc_rt(b, c, ra);
   endtask
 
+  // One MOP_FLUSH result: a line of the set leaves with its evict on the victim entry, or the op comes again.
+  // Flush tests hold only M lines, so every line that leaves shows its DirtyEvict.
+  task automatic check_flush(int b, int c, bit wav, wr_alloc_t wa, bit dv, data_op_t dop, bit rav, bit cv, bit srv);
+    int set = flush_set[b];
+    int valid_ways = 0;
+    int way = -1;
+    if (!flush_busy[b]) err($sformatf("bank %0d: flush result with no flush op in the pipeline", b));
+    if (rav || cv || srv) err($sformatf("bank %0d: flush result with tracker, completion or snoop outputs", b));
+    for (int w = 0; w < NumWays; w++) begin
+      if (cache_state[b][set][w] != LINE_I) valid_ways++;
+      if (wav && cache_state[b][set][w] == LINE_M && cache_line[b][set][w] == wa.line) way = w;
+    end
+    if (wav) begin
+      if (way < 0 || wa.opcode != D2H_DIRTY_EVICT || !wa.victim || !wa.has_data || wa.complete)
+        err($sformatf("bank %0d set %0d: flush allocated %s for %s, not an M line of the set", b, set,
+                      wa.opcode.name(), hex(wa.line)));
+      expect_dop(b, dop, dv, DOP_VICTIM, "flush evict");
+      if (dv && dop.kind == DOP_VICTIM && (int'(dop.wr_trk) != wt_exp_idx || int'(dop.way) != way))
+        err($sformatf("bank %0d: flush DOP_VICTIM way %0d entry %0d, expected %0d %0d", b, dop.way, dop.wr_trk, way,
+                      wt_exp_idx));
+      if (way >= 0) begin
+        cache_state[b][set][way] = LINE_I;
+        valid_ways--;
+        count_eviction(b, "flush evict");
+        alloc_wt(b, c, wa);
+        flush_evictions++;
+      end
+      if (maint.flush_again[b] != (valid_ways != 0))
+        err($sformatf("bank %0d set %0d: flush_again %0b with %0d lines left", b, set, maint.flush_again[b],
+                      valid_ways));
+    end else begin
+      if (dv) err($sformatf("bank %0d: flush without an evict pushed %s", b, dop.kind.name()));
+      if (valid_ways != 0 && !maint.flush_again[b])
+        err($sformatf("bank %0d set %0d: flush done with %0d lines left", b, set, valid_ways));
+      if (valid_ways == 0 && maint.flush_again[b]) err($sformatf("bank %0d set %0d: flush again on an empty set", b, set));
+      if (valid_ways != 0 && v_reg[b] >= 0)
+        err($sformatf("bank %0d set %0d: flush went again with victim entry %0d held", b, set, v_reg[b]));
+      if (maint.flush_again[b]) flush_agains++;
+    end
+    flush_busy[b] = 1'b0;
+    if (!maint.flush_again[b]) flush_set[b]++;
+  endtask
+
   task automatic check_s3(int b, int c);
     bit dv = dataop.valid[b];
     data_op_t dop = dataop.op[b];
@@ -1533,13 +1663,62 @@ module tb_iny_tag;
     bit rrv = rt.retire_valid[b];
     int ridx = int'(rt.retire_idx[b]);
 
-    if (wav && wt_gnt_bank != b) err($sformatf("bank %0d: write tracker allocated without a grant", b));
+    int cl = claim_at[b][(c+8-ClaimDelay)%8];
+    bit clw = claim_weak_at[b][(c+8-ClaimDelay)%8];
+    bit retv = wt.return_valid[b];
+    bit fl = maint.flush_result[b];
+    bit from_claim = wav && !rav && !fl;
+    bit used;
+
     if (rav && rt_free_now[b] < 0) err($sformatf("bank %0d: read tracker allocated with free_valid low", b));
     if (maint.clf_alloc_valid[b] || maint.clf_req[b])
       err($sformatf("bank %0d: CLFlush tracker requested or allocated, no flush was sent", b));
-    if (maint.flush_result[b]) err($sformatf("bank %0d: flush result, no MOP_FLUSH was sent", b));
-    if (wav && wt_gnt_bank != b) wav = 1'b0;
+    if (fl && !flushing) err($sformatf("bank %0d: flush result, no MOP_FLUSH was sent", b));
     if (rav && rt_free_now[b] < 0) rav = 1'b0;
+
+    // The write entry claimed three cycles ago is used by this op's own tracker or evict, or given back. Every
+    // other allocation takes the victim register.
+    wt_exp_idx = -1;
+    if (wav) begin
+      wt_exp_idx = from_claim ? cl : v_reg[b];
+      if (from_claim && cl < 0)
+        err($sformatf("bank %0d: %s allocated for a write that claimed no entry", b, wa.opcode.name()));
+      else if (!from_claim && v_reg[b] < 0)
+        err($sformatf("bank %0d: victim %s allocated with the victim register empty", b, wa.opcode.name()));
+      else if (int'(wt.alloc_idx[b]) != wt_exp_idx)
+        err($sformatf(
+            "bank %0d: %s allocated entry %0d, the %s holds %0d",
+            b,
+            wa.opcode.name(),
+            wt.alloc_idx[b],
+            from_claim ? "claim" : "victim register",
+            wt_exp_idx
+            ));
+      if (!from_claim) v_reg[b] = -1;
+      if (wa.weak_write && !(from_claim && clw))
+        err($sformatf("bank %0d: weak write tracker allocated without a claimed weak slot", b));
+    end
+    used = wav && from_claim && cl >= 0;
+    slot_s3_return[b] = 1'b0;
+    if (cl >= 0) begin
+      if (used == retv)
+        err($sformatf("bank %0d: entry %0d claimed at %0d %s", b, cl, c - ClaimDelay,
+                      retv ? "both used and returned" : "neither used nor returned"));
+      if (retv && int'(wt.return_idx[b]) != cl)
+        err($sformatf("bank %0d: returned entry %0d, the claim holds %0d", b, wt.return_idx[b], cl));
+      if (retv) begin
+        returns[b]++;
+        wt_held[cl] = 1'b0;
+        note_covered("claimed entry returned");
+      end
+      slot_s3_return[b] = clw && !(used && wa.weak_write);
+    end else if (retv) begin
+      err($sformatf("bank %0d: entry %0d returned with no claim in S3", b, wt.return_idx[b]));
+    end
+    if (fl) begin
+      check_flush(b, c, wav, wa, dv, dop, rav, cv, srv);
+      return;
+    end
 
     if (rrv) begin
       if (srv || rav || wav) err($sformatf("bank %0d: install S3 with snoop or allocation outputs", b));
@@ -1634,11 +1813,14 @@ module tb_iny_tag;
         if (lineop.ready[b][l] && !lineop.valid[b][l]) err($sformatf("bank %0d lane %0d: ready without valid", b, l));
       end
     end
-    for (int p = 0; p < NumPorts; p++) begin
-      int head_bank = (port_q[p].size() != 0) ? ops[port_q[p][0]].bank : 0;
-      int head_lane = (port_q[p].size() != 0) ? op_lane(p, ops[port_q[p][0]].op) : 0;
-      if (port_q[p].size() != 0 && lineop.valid[head_bank][head_lane] && lineop.ready[head_bank][head_lane]) begin
-        int id = port_q[p].pop_front();
+    for (int q = 0; q < 2 * NumPorts; q++) begin
+      int p = q % NumPorts;
+      bit reads = q >= NumPorts;
+      int head = reads ? ((port_rq[p].size() != 0) ? port_rq[p][0] : -1) : ((port_q[p].size() != 0) ? port_q[p][0] : -1);
+      int head_bank = (head >= 0) ? ops[head].bank : 0;
+      int head_lane = (head >= 0) ? op_lane(p, ops[head].op) : 0;
+      if (head >= 0 && lineop.valid[head_bank][head_lane] && lineop.ready[head_bank][head_lane]) begin
+        int id = reads ? port_rq[p].pop_front() : port_q[p].pop_front();
         int b = ops[id].bank;
         if (s0_id[b][c%4] >= 0) err($sformatf("bank %0d: two port ops granted in one cycle", b));
         s0_id[b][c%4] = id;
@@ -1671,13 +1853,39 @@ module tb_iny_tag;
         rts[b][idx].install_cycle = c;
       end
       if (maint.op_ready[b] && !maint.op_valid[b]) err($sformatf("bank %0d: maintenance ready without valid", b));
-      if (maint.op_valid[b] && maint.op_ready[b]) sweep_set[b]++;
+      if (maint.op_valid[b] && maint.op_ready[b]) begin
+        if (flushing) flush_busy[b] = 1'b1;
+        else sweep_set[b]++;
+      end
       if (maint.sweep_lost[b]) begin
         if (bank_of(maint.sweep_lost_line[b]) != bank_t'(b))
           err($sformatf("bank %0d: sweep lost line %s of another bank", b, hex(maint.sweep_lost_line[b])));
         swept_lost.push_back(maint.sweep_lost_line[b]);
       end
     end
+
+    // held registers: a write register gone empty was claimed in S0 last cycle, with the slot of a weak write
+    for (int b = 0; b < NumBanks; b++) begin
+      claim_at[b][(c+7)%8] = -1;
+      claim_weak_at[b][(c+7)%8] = 1'b0;
+      if (w_reg[b] >= 0 && !wt.held_write_valid[b]) begin
+        claim_at[b][(c+7)%8] = w_reg[b];
+        claims[b]++;
+        w_reg[b] = -1;
+        if (slot_reg[b] && !wt.weak_slot_valid[b]) begin
+          claim_weak_at[b][(c+7)%8] = 1'b1;
+          slot_reg[b] = 1'b0;
+        end
+      end else if (w_reg[b] < 0 && wt.held_write_valid[b]) begin
+        err($sformatf("bank %0d: write register valid with no refill", b));
+      end
+      if (slot_reg[b] != wt.weak_slot_valid[b])
+        err($sformatf("bank %0d: weak slot register %0b, the model holds %0b", b, wt.weak_slot_valid[b], slot_reg[b]));
+      if ((v_reg[b] >= 0) != wt.held_victim_valid[b])
+        err($sformatf("bank %0d: victim register %0b, the model holds entry %0d", b, wt.held_victim_valid[b], v_reg[b]));
+      if (wt.weak_want[b] && wt.weak_slot_valid[b]) err($sformatf("bank %0d: weak slot wanted while one is held", b));
+    end
+    wt_allocs_now = 0;
 
     // events and decisions
     for (int b = 0; b < NumBanks; b++) check_events(b, c);
@@ -1710,6 +1918,11 @@ module tb_iny_tag;
         wts[i].retiring = 1'b0;
         wts[i].retired_cycle = c;
         wts[i].last_retire = c;
+        if (wts[i].alloc.weak_write) weak_busy--;
+        if (c - wts[i].alloc_cycle > wt_life_max) wt_life_max = c - wts[i].alloc_cycle;
+        if (ctrl.timeout_tick != '0 && c - wts[i].alloc_cycle >= (TimeoutTicks - 1) * int'(ctrl.timeout_tick))
+          err($sformatf("write tracker %0d lived %0d cycles, it would time out at TIMEOUT_TICK %0d", i,
+                        c - wts[i].alloc_cycle, ctrl.timeout_tick));
         if (trace) $display("TRACE %0d wt %0d retired %s", c, i, hex(wts[i].alloc.line));
         continue;
       end
@@ -1759,25 +1972,93 @@ module tb_iny_tag;
       endcase
     end
 
-    // one write-tracker grant per cycle, round robin over the requesting banks
-    wt_gnt_bank = -1;
-    wt_gnt_idx  = int'(rnd(NumWrTrk));
-    if (!wt_grant_hold) begin
+    // weak slots back from S3 or from the register
+    for (int b = 0; b < NumBanks; b++) begin
+      if (wt.weak_return[b]) begin
+        if (!slot_s3_return[b]) begin
+          if (!slot_reg[b]) err($sformatf("bank %0d: weak slot returned while the bank holds none", b));
+          slot_reg[b] = 1'b0;
+          note_covered("unclaimed slot returned");
+        end
+        bank_slots[b]--;
+        slots_out--;
+      end else if (slot_s3_return[b]) begin
+        err($sformatf("bank %0d: claimed weak slot not returned by its S3", b));
+      end
+      if (bank_slots[b] < 0) err($sformatf("bank %0d: more weak slots used or returned than granted", b));
+      slot_s3_return[b] = 1'b0;
+    end
+    if (recall_cycle >= 0 && c == recall_cycle + RecallBound) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (slot_reg[b] && slot_since[b] <= recall_cycle)
+          err($sformatf("bank %0d: weak slot kept %0d cycles after the recall", b, RecallBound));
+      end
+      recall_cycle = -1;
+    end
+
+    // this cycle's refills, grant and link abort take effect at the edge
+    for (int b = 0; b < NumBanks; b++) begin
+      if (held_drop_now) break;
+      if (refill_w_now[b] >= 0) w_reg[b] = refill_w_now[b];
+      if (refill_v_now[b] >= 0) v_reg[b] = refill_v_now[b];
+    end
+    if (weak_grant_now >= 0 && !held_drop_now) begin
+      slot_reg[weak_grant_now] = 1'b1;
+      slot_since[weak_grant_now] = c;
+      bank_slots[weak_grant_now]++;
+      slots_out++;
+    end
+    if (held_drop_now) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        w_reg[b] = -1;
+        v_reg[b] = -1;
+        slot_reg[b] = 1'b0;
+        bank_slots[b] = 0;
+        for (int k = 0; k < 8; k++) claim_at[b][k] = -1;
+      end
+      for (int i = 0; i < NumWrTrk; i++) wt_held[i] = 1'b0;
+      slots_out = 0;
+    end
+
+    // refills for the next cycle, one register per bank, from the bank's quarter of the entries as the write-tracker
+    // unit partitions them, free after this cycle's retires
+    for (int b = 0; b < NumBanks; b++) begin
+      bit want_w = w_reg[b] < 0;
+      bit want_v = v_reg[b] < 0 && !refill_hold_victim[b];
       int idx = -1;
-      if (wt_prefer >= 0 && !wts[wt_prefer].busy) idx = wt_prefer;
-      for (int i = 0; i < NumWrTrk && idx < 0; i++) if (!wts[i].busy) idx = i;
-      if (idx >= 0) begin
+      refill_w_now[b] = -1;
+      refill_v_now[b] = -1;
+      if (refill_hold || !(want_w || want_v)) continue;
+      if (wt_prefer >= 0 && wt_prefer % NumBanks == b && !wts[wt_prefer].busy && !wt_held[wt_prefer]) idx = wt_prefer;
+      for (int i = b; i < NumWrTrk && idx < 0 && wt_prefer < 0; i += NumBanks) if (!wts[i].busy && !wt_held[i]) idx = i;
+      if (idx < 0) continue;
+      wt_held[idx] = 1'b1;
+      held_since[idx] = c + 1;
+      if (want_w && !(want_v && refill_victim_turn[b])) refill_w_now[b] = idx;
+      else refill_v_now[b] = idx;
+      refill_victim_turn[b] = !refill_victim_turn[b];
+    end
+
+    // one weak slot per cycle under the cap, round robin over the banks that want one
+    begin
+      int last = weak_grant_now;
+      weak_grant_now = -1;
+      if (!weak_grant_hold && slots_out + weak_busy < int'(ctrl.weak_write_cap)) begin
         for (int k = 0; k < NumBanks; k++) begin
-          int b = (wt_rr + k) % NumBanks;
-          if (wt.alloc_req[b]) begin
-            wt_gnt_bank = b;
-            wt_gnt_idx = idx;
-            wt_rr = (b + 1) % NumBanks;
+          int b = (weak_rr + k) % NumBanks;
+          if (wt.weak_want[b] && b != last) begin
+            weak_grant_now = b;
+            weak_rr = (b + 1) % NumBanks;
             break;
           end
         end
       end
     end
+    weak_recall_now = weak_recall_next;
+    if (weak_recall_next) recall_cycle = c + 1;
+    weak_recall_next = 1'b0;
+    held_drop_now = 1'b0;
+    if (wt_allocs_now > wt_allocs_max) wt_allocs_max = wt_allocs_now;
 
     // read trackers: GO, data and install requests
     for (int b = 0; b < NumBanks; b++) begin
@@ -1861,7 +2142,7 @@ module tb_iny_tag;
 
   function automatic bit quiet();
     if (pending.size() != 0 || snp_pending.size() != 0) return 0;
-    for (int p = 0; p < NumPorts; p++) if (port_q[p].size() != 0) return 0;
+    for (int p = 0; p < NumPorts; p++) if (port_q[p].size() != 0 || port_rq[p].size() != 0) return 0;
     for (int b = 0; b < NumBanks; b++) begin
       if (snp_q[b].size() != 0 || dq[b].size() != 0 || install_q[b].size() != 0) return 0;
       for (int i = 0; i < RdTrkPerBank; i++) if (rts[b][i].busy) return 0;
@@ -2000,6 +2281,7 @@ module tb_iny_tag;
     trigger_wt = 0;
     trigger_offset = 0;
     trigger_cycle = -1;
+    split_lanes = 1'b0;
     running = 1'b0;
     sweeping = 1'b1;
     link_active = 1'b0;
@@ -2014,10 +2296,24 @@ module tb_iny_tag;
     go_err_pct = 0;
     go_i_pct = 0;
     wt_prefer = -1;
-    wt_grant_hold = 1'b0;
-    wt_gnt_bank = -1;
-    wt_gnt_idx = 0;
-    wt_rr = 0;
+    wt_exp_idx = -1;
+    refill_hold = 1'b0;
+    held_drop_now = 1'b0;
+    wt_allocs_now = 0;
+    wt_allocs_max = 0;
+    slots_out = 0;
+    weak_busy = 0;
+    weak_busy_max = 0;
+    weak_grant_now = -1;
+    weak_rr = 0;
+    weak_grant_hold = 1'b0;
+    weak_recall_now = 1'b0;
+    weak_recall_next = 1'b0;
+    recall_cycle = -1;
+    wt_life_max = 0;
+    flushing = 1'b0;
+    flush_evictions = 0;
+    flush_agains = 0;
     wt_issue_max = 16;
     wt_pull_max = 40;
     dq_delay_max = 4;
@@ -2047,6 +2343,24 @@ module tb_iny_tag;
       wt_match_i[b] = 0;
       credit_next[b] = 1'b0;
       sweep_set[b] = 0;
+      flush_set[b] = 0;
+      flush_busy[b] = 1'b0;
+      w_reg[b] = -1;
+      v_reg[b] = -1;
+      refill_w_now[b] = -1;
+      refill_v_now[b] = -1;
+      refill_hold_victim[b] = 1'b0;
+      refill_victim_turn[b] = 1'b0;
+      claims[b] = 0;
+      returns[b] = 0;
+      slot_reg[b] = 1'b0;
+      slot_since[b] = -1;
+      bank_slots[b] = 0;
+      slot_s3_return[b] = 1'b0;
+      for (int k = 0; k < 8; k++) begin
+        claim_at[b][k] = -1;
+        claim_weak_at[b][k] = 1'b0;
+      end
       exp_evictions[b] = 0;
       evict_now[b] = 0;
       evict_late[b] = 1'b0;
@@ -2084,6 +2398,8 @@ module tb_iny_tag;
       wts[i].retired_cycle = -1;
       wts[i].last_retire = -1;
       wts[i].stage = WT_GONE;
+      wt_held[i] = 1'b0;
+      held_since[i] = -1;
     end
   endtask
 

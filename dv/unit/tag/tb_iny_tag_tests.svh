@@ -68,33 +68,44 @@
   // R2: WRITE TRACKER RETIRES IN THE WINDOW
   // Line X has write tracker W, an issued CleanEvict (X not cached). A read or a SnpInv of X enters S0 in
   // cycle h and W retires (retiring pulse, busy low one cycle later) in cycle h + k, the op's S<k>.
-  // A full weak write to line Y, M in another bank, enters S0 in cycle h + k - 2, so its S2 request meets
-  // W's retire and W is granted again to Y's DirtyEvict. The read must not park on W: it must decide
-  // within WrWaitBound cycles of the retire. The snoop must answer RspIHitI with no action on W.
+  // W is refilled into the empty victim register of another bank at once, and a read miss of that bank whose
+  // victim is an M line reaches S3 two cycles after the retire, so W is taken again by its DirtyEvict (in the
+  // read's S3 when k = 1). The read must not park on W: it must decide within WrWaitBound cycles of the retire.
+  // The snoop must answer RspIHitI with no action on W.
   task automatic test_r2_window(bit snoop_op, int k);
     int b = 1;
     int b2 = 2;
+    int set2 = 20;
     line_addr_t x = line_of(bank_t'(b), set_t'(12), tag_t'('h321));
-    line_addr_t y = line_of(bank_t'(b2), set_t'(20), tag_t'('h654));
-    int w = 8 + k + (snoop_op ? 8 : 0);
+    line_addr_t y = line_of(bank_t'(b2), set_t'(set2), tag_t'('h6f0));
+    line_addr_t z = line_of(bank_t'(b2), set_t'(set2), tag_t'('h6f1));
+    int w = b2 + 4 * (10 + k) + (snoop_op ? 16 : 0);  // an entry of the second bank's quarter, not held
     int t;
     int xid = -1;
     int sid = -1;
     int yid;
-    int ywt = -1;
+    int zid;
     int retire;
     int done_at;
     line_addr_t lines[$];
     line_state_e states[$];
 
-    lines.push_back(y);
-    states.push_back(LINE_M);
+    // a set of M lines, and its bank's victim register used up by one miss and left empty
+    for (int i = 0; i < NumWays; i++) begin
+      lines.push_back(line_of(bank_t'(b2), set_t'(set2), tag_t'('h654 + i)));
+      states.push_back(LINE_M);
+    end
     establish(lines, states);
-    wait_quiet(2000, "r2 setup");
+    wait_quiet(4000, "r2 setup");
+    refill_hold_victim[b2] = 1'b1;
+    zid = push_op(2, LOP_READ, z, 1'b0, 0);
+    wait_decided(zid, 400);
+    wait_quiet(4000, "r2 setup miss");
+    if (v_reg[b2] >= 0) err("r2: victim register of the second bank still holds an entry");
 
     preload_wt(w, x, D2H_CLEAN_EVICT, 1'b1, 1'b0);
     wt_prefer = w;
-    wt_hold_line[y] = 1'b1;
+    refill_hold_victim[b2] = 1'b0;
     trigger_wt = w;
     trigger_offset = k;
     t = cycle + 4;
@@ -105,32 +116,30 @@
       xid = push_op(0, LOP_READ, x, 1'b0, t);
       trigger_id = xid;
     end
-    yid = push_op(1, LOP_WR_WEAK, y, 1'b1, t + k - 2);
+    yid = push_op(1, LOP_READ, y, 1'b0, t + k - 1);
 
     if (snoop_op) wait_answered(sid, 400);
     else wait_decided(xid, 400);
+    wait_decided(yid, 400);
     tick(4);
     retire = wts[w].last_retire;
     if (trigger_cycle != t) err($sformatf("r2: schedule missed, X entered S0 at %0d, planned %0d", trigger_cycle, t));
-    if (ops[yid].entry != t + k - 2)
-      err($sformatf("r2: schedule missed, Y entered S0 at %0d, planned %0d", ops[yid].entry, t + k - 2));
+    if (ops[yid].entry != t + k - 1)
+      err($sformatf("r2: schedule missed, Y entered S0 at %0d, planned %0d", ops[yid].entry, t + k - 1));
     if (retire != t + k) err($sformatf("r2: W retired at %0d, planned %0d", retire, t + k));
+    if (ops[yid].decide_cycle != retire + 2)
+      err($sformatf("r2: Y decided at %0d, two cycles after W retired is %0d", ops[yid].decide_cycle, retire + 2));
     done_at = snoop_op ? snoops[sid].answer_cycle : ops[xid].decide_cycle;
     if (done_at >= 0 && done_at - retire > WrWaitBound)
       err($sformatf("r2: X decided at %0d, %0d cycles after W retired (bound %0d)", done_at, done_at - retire,
                     WrWaitBound));
     if (snoop_op && snoops[sid].answered && snoops[sid].rsp != RSP_I_HIT_I)
       err($sformatf("r2: snoop of X answered %s, expected RSP_I_HIT_I", snoops[sid].rsp.name()));
-    for (int i = 0; i < NumWrTrk; i++) begin
-      if (wts[i].busy && wts[i].alloc.line == y && wts[i].alloc.opcode == D2H_DIRTY_EVICT) ywt = i;
-    end
-    if (ywt != w) err($sformatf("r2: Y's DirtyEvict took write tracker %0d, expected W = %0d", ywt, w));
-
-    // let Y's evict and weak write finish
-    tick(100);
+    if (!(wts[w].alloc_cycle == ops[yid].decide_cycle && wts[w].alloc.opcode == D2H_DIRTY_EVICT &&
+          set_of(wts[w].alloc.line) == set_t'(set2)))
+      err($sformatf("r2: W was not taken by Y's DirtyEvict (allocated at %0d as %s)", wts[w].alloc_cycle,
+                    wts[w].alloc.opcode.name()));
     wt_prefer = -1;
-    wt_hold_line.delete(y);
-    for (int i = 0; i < NumWrTrk; i++) if (wts[i].busy && wts[i].alloc.line == y) wts[i].hold = 1'b0;
   endtask
 
   // R14: SNOOP OR READ RIGHT BEHIND THE INSTALL OF ITS LINE
@@ -785,6 +794,288 @@
     note_covered(second_snoop ? "r15 snoop around a snoop state change" : "r15 read around a snoop state change");
   endtask
 
+  // FOUR BANKS TAKE ENTRIES IN ONE CYCLE
+  // A partial weak write of an absent line (bank 0), a full strong write of an absent line (bank 1), a read miss
+  // whose victim is an M line (bank 2) and a partial strong write of an M line (bank 3) decide in one cycle. The
+  // weak write waits at its lane head for a slot, so the other three are sent from one to six cycles after it, one
+  // offset per round, and at least one round must put all four S3 decisions in one cycle. Each allocation must use
+  // the entry the model placed in its bank: the claims of the writes, the victim register of the read.
+  task automatic test_alloc_four_banks();
+    int set2 = 40;
+    line_addr_t lines[$];
+    line_state_e states[$];
+    int together = 0;
+    for (int i = 0; i < NumWays; i++) begin
+      lines.push_back(line_of(bank_t'(2), set_t'(set2), tag_t'('h700 + i)));
+      states.push_back(LINE_M);
+    end
+    for (int r = 0; r < 6; r++) begin
+      lines.push_back(line_of(bank_t'(3), set_t'(41 + r), tag_t'('h740 + r)));
+      states.push_back(LINE_M);
+    end
+    establish(lines, states);
+    wait_quiet(4000, "four banks setup");
+    for (int r = 0; r < 6; r++) begin
+      int ids[4];
+      int t = cycle + 4;
+      line_addr_t miss = line_of(bank_t'(2), set_t'(set2), tag_t'('h780 + r));
+      go_override[miss] = GO_M;
+      wt_allocs_max = 0;
+      ids[0] = push_op(0, LOP_WR_WEAK, line_of(bank_t'(0), set_t'(60 + r), tag_t'('h7a0 + r)), 1'b0, t);
+      ids[1] = push_op(1, LOP_WR_STRONG, line_of(bank_t'(1), set_t'(60 + r), tag_t'('h7b0 + r)), 1'b1, t + r + 1);
+      ids[2] = push_op(2, LOP_READ, miss, 1'b0, t + r + 1);
+      ids[3] = push_op(3, LOP_WR_STRONG, line_of(bank_t'(3), set_t'(41 + r), tag_t'('h740 + r)), 1'b0, t + r + 1);
+      for (int k = 0; k < 4; k++) wait_decided(ids[k], 600);
+      if (ops[ids[2]].decide_cycle == ops[ids[0]].decide_cycle && ops[ids[1]].decide_cycle == ops[ids[0]].decide_cycle)
+        begin
+        // the strong write of bank 3 decides later, after its evict, which is what left in that cycle
+        if (wt_allocs_max == 4) together++;
+      end
+      wait_quiet(4000, "four banks round");
+      go_override.delete(miss);
+    end
+    if (together == 0) err("four banks: no round had four allocations in one cycle");
+    else note_covered("four banks allocate in one cycle");
+  endtask
+
+  // WEAK SLOTS UNDER WEAK_WRITE_CAP
+  // At caps 1, 2 and 3, six weak writes per bank from four ports, a third of them to M lines that must leave
+  // first. The model grants slots under the cap, so the weak trackers busy must reach the cap and never pass it,
+  // and every write must finish. Then, at cap 3 with no write entry refilled, three banks hold unclaimed slots;
+  // the cap drops to 1 and the recall must bring every held slot back within RecallBound cycles, after which no
+  // more than one weak tracker is ever busy.
+  task automatic test_weak_caps();
+    line_addr_t lines[$];
+    line_state_e states[$];
+    int n = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int k = 0; k < 6; k++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'(80 + k), tag_t'('h800 + k)));
+        states.push_back(LINE_M);
+      end
+    end
+    establish(lines, states);
+    wait_quiet(4000, "weak caps setup");
+    for (int cap = 1; cap <= 3; cap++) begin
+      ctrl.weak_write_cap = (WrTrkW + 1)'(cap);
+      weak_recall_next = 1'b1;
+      tick(2);
+      weak_busy_max = weak_busy;
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int k = 0; k < 6; k++) begin
+          line_addr_t line = (k % 3 == 0) ? line_of(bank_t'(b), set_t'(80 + 2 * (cap - 1) + k / 3), tag_t'('h800 + 2 * (cap - 1) + k / 3)) :
+              line_of(bank_t'(b), set_t'(90 + k), tag_t'('h900 + 16 * cap + k));
+          void'(push_op(n % NumPorts, LOP_WR_WEAK, line, k % 2 == 1, 0));
+          n++;
+        end
+      end
+      wait_quiet(20000, $sformatf("weak caps %0d", cap));
+      tick(4);
+      if (weak_busy_max != cap)
+        err($sformatf("weak caps: cap %0d, weak write trackers busy reached %0d", cap, weak_busy_max));
+      if (slots_out != 0 || weak_busy != 0)
+        err($sformatf("weak caps: cap %0d, %0d slots out and %0d weak trackers busy at rest", cap, slots_out, weak_busy));
+    end
+
+    // lower the cap below the slots held
+    ctrl.weak_write_cap = (WrTrkW + 1)'(3);
+    weak_recall_next = 1'b1;
+    tick(2);
+    refill_hold = 1'b1;
+    for (int b = 0; b < NumBanks; b++) void'(push_op(b, LOP_WR_STRONG, line_of(bank_t'(b), set_t'(100), tag_t'('ha00 + b)), 1'b1, 0));
+    wait_quiet(4000, "weak caps drain the write registers");
+    for (int b = 0; b < NumBanks; b++) begin
+      if (w_reg[b] >= 0) err($sformatf("weak caps: bank %0d write register still full", b));
+      void'(push_op(b, LOP_WR_WEAK, line_of(bank_t'(b), set_t'(101), tag_t'('ha10 + b)), 1'b1, 0));
+    end
+    begin
+      int start = cycle;
+      while (slots_out < 3 && cycle - start < 200) tick(1);
+    end
+    if (slots_out != 3) err($sformatf("weak caps: %0d slots held with four banks waiting at cap 3", slots_out));
+    tick(10);
+    ctrl.weak_write_cap = (WrTrkW + 1)'(1);
+    weak_recall_next = 1'b1;
+    weak_busy_max = 0;
+    tick(RecallBound + 3);
+    if (slots_out > 1) err($sformatf("weak caps: %0d slots out after the recall, cap 1", slots_out));
+    note_covered("weak slots recalled");
+    refill_hold = 1'b0;
+    wait_quiet(8000, "weak caps after the recall");
+    if (weak_busy_max > 1) err($sformatf("weak caps: %0d weak trackers busy after the cap was lowered to 1", weak_busy_max));
+    ctrl.weak_write_cap = (WrTrkW + 1)'(32);
+    weak_recall_next = 1'b1;
+  endtask
+
+  // R31: WEAK WRITE STREAMS AND READS OF ONE BANK
+  // Four ports each stream 24 weak writes of absent lines into one bank and, on their own read lanes, 40 reads of
+  // lines the bank holds. Writes wait at their lane heads for the write entry and a slot, so S0 must take a port op
+  // in every cycle a read lane is valid, the reads keep their rate, and every weak write is claimed exactly once,
+  // with no entry returned.
+  task automatic test_r31_weak_stream();
+    int b = int'(seed % NumBanks);
+    line_addr_t hits[$];
+    line_state_e states[$];
+    int writes = 0;
+    int reads = 0;
+    int lost = 0;
+    int window = 0;
+    int claims0;
+    int returns0;
+    int write_ids[$];
+    int read_ids[$];
+    dq_delay_max = 0;
+    for (int k = 0; k < 8; k++) begin
+      hits.push_back(line_of(bank_t'(b), set_t'(120 + k), tag_t'('hb00 + k)));
+      states.push_back(LINE_E);
+    end
+    establish(hits, states);
+    wait_quiet(4000, "r31 setup");
+    split_lanes = 1'b1;
+    claims0 = claims[b];
+    returns0 = returns[b];
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int k = 0; k < 24; k++) begin
+        write_ids.push_back(push_op(p, LOP_WR_WEAK, line_of(bank_t'(b), set_t'(130 + k), tag_t'('hc00 + 32 * p + k)),
+                                    k % 2 == 0, 0));
+      end
+      for (int k = 0; k < 40; k++) read_ids.push_back(push_op(p, LOP_READ, hits[(p + k) % 8], 1'b0, 0));
+    end
+    // S0 takes a port op in every cycle that a read of the bank waits
+    while (window < 4000) begin
+      bit read_waits = 1'b0;
+      bit taken = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        read_waits |= lineop.valid[b][2*p];
+        taken |= lineop.ready[b][2*p] || lineop.ready[b][2*p+1];
+      end
+      if (!read_waits) begin
+        bit left = 1'b0;
+        for (int p = 0; p < NumPorts; p++) left |= port_rq[p].size() != 0;
+        if (!left) break;
+      end
+      if (read_waits && !taken) lost++;
+      tick(1);
+      window++;
+    end
+    wait_quiet(20000, "r31 drain");
+    foreach (write_ids[i]) writes += int'(ops[write_ids[i]].decided);
+    foreach (read_ids[i]) reads += int'(ops[read_ids[i]].decided && ops[read_ids[i]].decide_cycle == ops[read_ids[i]].entry + 3);
+    if (lost > window / 50)
+      err($sformatf("r31: S0 took no port op in %0d of %0d cycles in which a read waited", lost, window));
+    if (reads != read_ids.size()) err($sformatf("r31: %0d of %0d reads hit at their first pass", reads, read_ids.size()));
+    if (writes != write_ids.size()) err($sformatf("r31: %0d of %0d weak writes decided", writes, write_ids.size()));
+    if (claims[b] - claims0 != write_ids.size())
+      err($sformatf("r31: %0d claims for %0d weak writes", claims[b] - claims0, write_ids.size()));
+    if (returns[b] != returns0) err($sformatf("r31: %0d claimed entries returned", returns[b] - returns0));
+    $display("INFO r31: %0d reads over %0d cycles, %0d cycles lost", read_ids.size(), window, lost);
+    split_lanes = 1'b0;
+  endtask
+
+  // R29: WHOLE-CACHE FLUSH WITH ENTRIES HELD
+  // M lines in every bank, then a flush of every set (flush_hold high) while the banks hold their write and
+  // victim entries. Every M line must leave with a DirtyEvict on the victim entry of its bank, a set whose victim
+  // register is empty must be flushed again, and once the evicts retire trackers_idle must rise in every bank with
+  // both registers still full.
+  task automatic test_r29_flush_held();
+    line_addr_t lines[$];
+    line_state_e states[$];
+    int m_lines = 0;
+    int start;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int k = 0; k < 10; k++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'((k * 23 + b) % SetsPerBank), tag_t'('hd00 + k)));
+        states.push_back(LINE_M);
+        m_lines++;
+      end
+      for (int k = 0; k < 2; k++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'(7), tag_t'('hd80 + k)));
+        states.push_back(LINE_M);
+        m_lines++;
+      end
+    end
+    establish(lines, states);
+    wait_quiet(4000, "r29 setup");
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!wt.held_write_valid[b] || !wt.held_victim_valid[b]) err($sformatf("r29: bank %0d holds no entries at rest", b));
+    end
+    flushing = 1'b1;
+    start = cycle;
+    while ((flush_set[0] < SetsPerBank || flush_set[1] < SetsPerBank || flush_set[2] < SetsPerBank ||
+            flush_set[3] < SetsPerBank) && cycle - start < 20000) begin
+      // starve the victim registers for a while, so flush ops come again
+      refill_hold = (cycle - start) >= 20 && (cycle - start) < 200;
+      tick(1);
+    end
+    refill_hold = 1'b0;
+    flushing = 1'b0;
+    wait_quiet(8000, "r29 evicts");
+    tick(4);
+    if (flush_evictions != m_lines) err($sformatf("r29: %0d flush evicts for %0d M lines", flush_evictions, m_lines));
+    if (flush_agains == 0) err("r29: no flush op came again while the victim registers were empty");
+    foreach (lines[i]) if (state_of(lines[i]) != LINE_I) err($sformatf("r29: %s still %s", hex(lines[i]), state_of(lines[i]).name()));
+    if (maint.trackers_idle != '1) err($sformatf("r29: trackers_idle %b after the flush", maint.trackers_idle));
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!wt.held_write_valid[b] || !wt.held_victim_valid[b]) err($sformatf("r29: bank %0d holds no entries after the flush", b));
+    end
+    note_covered("flush with entries held");
+  endtask
+
+  // R30: LONG IDLE WITH A SHORT TIMEOUT TICK
+  // TIMEOUT_TICK 16, M lines filling one set per bank, then 6,000 idle cycles with every bank holding its entries.
+  // Then strong and weak writes and read misses with M victims in every bank. The entries held through the idle
+  // must be used, and no tracker may live as long as the timeout from its allocation (checked at each retire).
+  task automatic test_r30_idle_timeout();
+    line_addr_t lines[$];
+    line_state_e states[$];
+    int idle_mark;
+    int old_used[NumBanks];
+    int n = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        lines.push_back(line_of(bank_t'(b), set_t'(150), tag_t'('he00 + w)));
+        states.push_back(LINE_M);
+      end
+    end
+    establish(lines, states);
+    wait_quiet(4000, "r30 setup");
+    ctrl.timeout_tick = 16;
+    idle_mark = cycle;
+    tick(6000);
+    for (int b = 0; b < NumBanks; b++) begin
+      old_used[b] = 0;
+      if (w_reg[b] < 0 || v_reg[b] < 0) err($sformatf("r30: bank %0d holds no entries after the idle", b));
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int k = 0; k < 4; k++) begin
+        line_addr_t miss = line_of(bank_t'(b), set_t'(150), tag_t'('he40 + k));
+        go_override[miss] = GO_M;
+        void'(push_op(n % NumPorts, LOP_READ, miss, 1'b0, 0));
+        void'(push_op((n + 1) % NumPorts, LOP_WR_STRONG, line_of(bank_t'(b), set_t'(160 + k), tag_t'('he80 + k)), k % 2 == 1, 0));
+        void'(push_op((n + 2) % NumPorts, LOP_WR_WEAK, line_of(bank_t'(b), set_t'(170 + k), tag_t'('hec0 + k)), k % 2 == 0, 0));
+        n++;
+      end
+    end
+    begin
+      int start = cycle;
+      while (cycle - start < 400) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          for (int i = b; i < NumWrTrk; i += NumBanks) begin
+            if (wts[i].busy && wts[i].alloc_cycle == cycle && held_since[i] >= 0 && held_since[i] < idle_mark) old_used[b]++;
+          end
+        end
+        tick(1);
+      end
+    end
+    wait_quiet(8000, "r30 drain");
+    for (int b = 0; b < NumBanks; b++) begin
+      if (old_used[b] < 2) err($sformatf("r30: bank %0d used %0d of the entries it held through the idle", b, old_used[b]));
+    end
+    $display("INFO r30: longest write-tracker life %0d cycles, timeout after %0d", wt_life_max,
+             TimeoutTicks * int'(ctrl.timeout_tick));
+    ctrl.timeout_tick = '0;
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -812,6 +1103,11 @@
       "r15_snoop_around_snoop": test_r15_snoop_change(1'b1);
       "alloc_hold_read": test_alloc_hold_wake(1'b0);
       "alloc_hold_upgrade": test_alloc_hold_wake(1'b1);
+      "alloc_four_banks": test_alloc_four_banks();
+      "weak_caps": test_weak_caps();
+      "r31_weak_stream": test_r31_weak_stream();
+      "r29_flush_held": test_r29_flush_held();
+      "r30_idle_timeout": test_r30_idle_timeout();
       default: begin
         err($sformatf("unknown test %s", test_name));
         report();

@@ -1,0 +1,77 @@
+// Write-tracker entries and the weak slot that one tag bank holds ahead of use.
+module iny_tag_held
+  import iny_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // refills and link abort from the write-tracker unit
+    input logic    refill_write,
+    input logic    refill_victim,
+    input wr_trk_t refill_idx,
+    input logic    held_drop,
+
+    // registers
+    output logic    write_valid,
+    output wr_trk_t write_idx,
+    output logic    victim_valid,
+    output wr_trk_t victim_idx,
+    output logic    slot_valid,
+
+    // S0 claim and S3 use
+    input logic claim_write,  // S0 issues an op with the write entry
+    input logic claim_slot,   // and the weak slot
+    input logic victim_take,  // S3 allocates the victim entry
+
+    // weak slots
+    input  logic weak_waiting,    // weak write at a lane head or ready in the replay buffer
+    input  logic weak_grant,
+    input  logic weak_recall,
+    input  logic slot_return_s3,  // S3 gives a claimed slot back unused
+    output logic weak_want,
+    output logic weak_return
+);
+
+  logic recall_pending;
+  logic slot_back;
+  logic slot_next;
+
+  // ENTRY REGISTERS
+  // An entry claimed in S0 leaves the register on the issue edge, so a refill can follow a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n || held_drop) begin
+      write_valid  <= 1'b0;
+      victim_valid <= 1'b0;
+    end else begin
+      if (claim_write) write_valid <= 1'b0;
+      if (refill_write) write_valid <= 1'b1;
+      if (victim_take) victim_valid <= 1'b0;
+      if (refill_victim) victim_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_write) write_idx <= refill_idx;
+    if (refill_victim) victim_idx <= refill_idx;
+  end
+
+  // WEAK SLOT
+  // The unit takes one returned slot per bank and cycle, so a claimed slot that S3 gives back goes first and an
+  // unclaimed one waits a cycle. A recall that meets such a return is kept until the slot goes.
+  assign slot_back   = slot_valid && !claim_slot && !slot_return_s3 && (weak_recall || recall_pending || !weak_waiting);
+  assign weak_return = slot_return_s3 || slot_back;
+  assign slot_next   = weak_grant || (slot_valid && !claim_slot && !slot_back);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || held_drop) begin
+      slot_valid     <= 1'b0;
+      recall_pending <= 1'b0;
+      weak_want      <= 1'b0;
+    end else begin
+      slot_valid     <= slot_next;
+      recall_pending <= slot_valid && !claim_slot && !slot_back && (weak_recall || recall_pending);
+      weak_want      <= weak_waiting && !slot_next;
+    end
+  end
+
+endmodule
