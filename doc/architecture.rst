@@ -188,19 +188,31 @@ Bank pipeline
 Each bank takes one operation per cycle through four stages.
 
 S0, arbitration
-  Snoops go first, a snoop woken in the replay buffer ahead of a new one, so a bank looks up one snoop per cycle. A
-  snoop lets a waiting install of its own line go first, because taken ahead of it the snoop would only park on that
-  install. An install that has waited while four snoops were taken goes next, which bounds the install wait. Then
-  come installs, replays of AXI operations, recovery sweep sets that still hold M lines, maintenance operations, and
-  the port lanes round robin (a read and a write lane per port). An operation is not held because its set is in S1
-  to S3. Only maintenance operations and sweep sets keep the set-hazard stall. The tag array is two one-port halves
-  by set parity, and S0 issues no tag read to the half that S3 writes in that cycle. Installs do not read tags.
+  Snoops go first. A new snoop goes ahead of a snoop woken in the replay buffer, so a snoop that parked never
+  delays one that has not. A woken snoop gets the snoop turn when no new snoop is ready, or once eight new snoops
+  have been taken while it was ready, and that count restarts after each woken turn. A bank looks up one snoop per
+  cycle. A snoop lets a waiting install of its own line go first, because taken ahead of it the snoop would only
+  park on that install. An install that has waited while four snoops were taken goes next, which bounds the
+  install wait. Then come installs, replays of AXI operations, recovery sweep sets that still hold M lines,
+  maintenance operations, and the port lanes round robin (a read and a write lane per port). An operation is not
+  held because its set is in S1 to S3. Only maintenance operations and sweep sets keep the set-hazard stall. The
+  tag array is two one-port halves by set parity, and S0 issues no tag read to the half that S3 writes in that
+  cycle. Installs do not read tags.
 
 S0 credits
   An operation is issued only with a data-queue credit in hand. Each bank queue has eight entries, and two are held
   back for snoops. Credits return when the data bank pops an entry, so S3 never waits on the data array, and a
   read-modify-write that takes two array cycles slows the issue of new operations instead of stalling S3. An AXI
   operation is issued only while the free replay entries outnumber the AXI operations already in S1 to S3.
+
+S0 write entries
+  A write that needs its own write tracker (weak, strong, and ownership writes while allocation is disabled) is
+  issued only while the bank's write register holds an entry, and a weak write only while the bank also holds a
+  weak slot. Issue claims both: the register empties on that edge, and the index and slot travel with the
+  operation to S3. A woken write passes the same check. Otherwise the write waits at the head of its lane, where
+  it stops only the writes behind it, and it never parks for an entry or a slot. The operation also carries the
+  ``ALLOC_EN`` it saw in S0, so S2 and S3 decide on the value the claim was made with. Operations that are to fail
+  (link down, accepted before activation) claim nothing.
 
 S1, array read
   The tag row and the state word of the set come out of the arrays, read on the clock edge that ends S0. The line
@@ -209,14 +221,23 @@ S1, array read
 
 S2, compare
   The 16-way tag compare, the state of the hit way and the victim (first invalid way, else pseudo-LRU among ways not
-  in P). The tracker lookups return their registered match here. A bank that may need a write tracker asks for one
-  in this stage.
+  in P). The tracker lookups return their registered match here. A flush-class write that finds no line to send
+  asks for a CLFlush tracker.
 
 S3, decision
   One decision and all writes: the state word with a bit mask (state and LRU bits), the tag row only when a way is
   allocated, tracker allocation, one data operation, a snoop result or a completion. S3 reads the live flags of the
   tracker it matched. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
   from the match, and the operation replays at once.
+
+S3, write-tracker entries
+  A write allocates its own tracker with its claimed index, or, when it hits a line that must leave first, sends
+  that evict on the claimed index and parks on it. A miss whose victim leaves, a flush-class write whose line
+  leaves and a whole-cache flush line take the entry of the bank's victim register, and replay (or, for the flush,
+  come again) while it is empty. Every other outcome of a claiming operation returns the index, and the weak slot
+  unless a weak write's own tracker consumed it. Both are free in the next cycle. The decision reads only the
+  bank's own registers and the operation, never a grant or another bank, so up to four banks allocate in one
+  cycle.
 
 S3, orphaned trackers
   An AXI operation whose lookup matches an orphaned read, write or CLFlush tracker completes at once with SLVERR
@@ -234,24 +255,54 @@ Same-set forwarding
   operation in S0 reads the array on the same edge as the S3 write and gets the old row.
 
   S3 also forwards every tracker and replay change to younger operations of the same line in S1 and S2: a write
-  tracker allocated, a read tracker retired by its install, a replay entry taken by a parking operation and a
-  replay entry freed. The S2 and S3 CAM hits are corrected with them, as they already are for write trackers that
-  retire on their own, cancelled by a snoop included. A read or CLFlush tracker allocated in the window has no index
-  at S2, so an AXI operation of its line replays and finds it in the CAM, and a snoop answers from the forwarded
-  state, RspIHitI for a fill without a GO. The data a snoop
-  takes from a write tracker is read from the tracker's live flags in S3. An operation in S0 looks its trackers up
-  one cycle later and needs none of this. No operation parks on a free tracker or replay entry, and operations of
-  one line keep the order in which they entered S1.
+  tracker allocated (from a claim or from the victim register, with its index), a read tracker retired by its
+  install, a replay entry taken by a parking operation and a replay entry freed. The S2 and S3 CAM hits are
+  corrected with them, as they already are for write trackers that retire on their own, cancelled by a snoop
+  included. A read or CLFlush tracker allocated in the window has no index at S2, so an AXI operation of its line
+  replays and finds it in the CAM, and a snoop answers from the forwarded state, RspIHitI for a fill without a GO.
+  The data a snoop takes from a write tracker is read from the tracker's live flags in S3. An operation in S0 looks
+  its trackers up one cycle later and needs none of this. No operation parks on a free tracker or replay entry, and
+  operations of one line keep the order in which they entered S1.
+
+Held write entries
+^^^^^^^^^^^^^^^^^^
+
+``iny_tag_held`` keeps the entries a bank holds ahead of use. ``iny_wb`` refills an empty register from its free
+list, and an entry held in a register or claimed by an operation in S1 to S3 is neither free nor busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - filled by
+     - emptied by
+   * - write register
+     - ``refill_write`` with ``refill_idx``
+     - the S0 claim of a write
+   * - victim register
+     - ``refill_victim`` with ``refill_idx``
+     - an S3 evict of a miss victim or a flush-class line
+   * - weak slot
+     - ``weak_grant``
+     - the S0 claim of a weak write, or ``weak_return``
+
+The three valid bits go out unchanged as ``held_write_valid``, ``held_victim_valid`` and ``weak_slot_valid``.
+``weak_want`` is registered and is high while a weak write waits at an offered lane head or is woken in the replay
+buffer, and the bank will hold no slot after the current edge. The write taken in the cycle does not count, so a
+claim raises no want for itself. The bank gives an unclaimed slot back when no weak write waits, and on
+``weak_recall``. ``weak_return`` carries one slot per cycle, so a slot that S3 gives back goes first, and a register
+slot due in the same cycle goes one cycle later (a recall is kept until then). ``held_drop`` clears the three
+registers, and the operations in S0 to S3 lose their claims on the same edge, so they neither allocate nor return
+them. S3 takes no victim entry in the ``held_drop`` cycle.
 
 Replay buffer
 -------------
 
-Each bank has 16 replay entries. An AXI operation that cannot finish in S3 (same-line tracker, no tracker free, no
-write tracker granted, every way of the set in P) takes an entry and records what it waits for. An AXI operation
+Each bank has 16 replay entries. An AXI operation that cannot finish in S3 (same-line tracker, no read tracker free,
+an empty victim register, every way of the set in P) takes an entry and records what it waits for. An AXI operation
 also wakes when its tracker is orphaned, and its replay then completes with SLVERR. A newer operation to a line with
-parked operations parks behind them, found by the replay CAM, and they wake in order. Operations that wait only for a
-write tracker may hold at most eight entries, so reads that need none keep moving. A replayed operation keeps its
-entry until it leaves S3.
+parked operations parks behind them, found by the replay CAM, and they wake in order. A replayed operation keeps its
+entry until it leaves S3. Parked operations hold no write entry or weak slot, so a woken write claims again in S0.
 
 .. list-table::
    :header-rows: 1
@@ -272,35 +323,31 @@ entry until it leaves S3.
      - no read tracker of the bank can be allocated
      - a read tracker of the bank retires, or the bank's free flag is set
    * - free write tracker
-     - no write-tracker grant, not a weak write
-     - any write tracker retires, or one was free in the last cycle
-   * - weak slot
-     - no write-tracker grant for a weak write
-     - a weak write's tracker retired in the last cycle, or weak writes hold fewer trackers than
-       ``WEAK_WRITE_CAP`` and a write tracker retires or was free
+     - a miss victim or a flush-class line must leave and the victim register is empty
+     - the victim register holds an entry
    * - free CLFlush tracker
      - no CLFlush grant
      - any CLFlush tracker retires, or one is free
 
-Every wait for a free tracker also wakes on a level, because the grant can be withheld while no tracker of the kind
-is busy, and then no retire comes. The H2D error lane holds read-tracker allocation in every bank while it reads the
-line of a busy tracker named by an illegal message, so a bank with no busy tracker sees only its free flag drop. The
-next-install wait needs no level, because a way in P always has a busy read tracker of the bank.
+The waits for a free read tracker and for the victim register also wake on a level, because allocation can be held
+with no tracker of the kind busy, and then no retire comes. The H2D error lane holds read-tracker allocation in
+every bank while it reads the line of a busy tracker named by an illegal message, so a bank with no busy tracker
+sees only its free flag drop. The next-install wait needs no level, because a way in P always has a busy read
+tracker of the bank. Every parked victim wakes on a refill and all but one park again, which costs S0 slots only
+while the write trackers are exhausted.
 
-A weak write waits for a weak slot, not for any write tracker. Woken by every retire, weak writes at the cap would
-replay only to be refused again and would take S0 slots from reads. The tag unit keeps its own record of which write
-trackers hold weak writes, set at allocation and cleared at retire, and a count of them. The count drops one cycle
-after the write-tracker unit's own count, and the retire itself wakes the waiters. A freed slot takes one weak
-write, so each bank lets its parked weak writes leave one at a time, and only while no weak write of the bank is
-ready or replaying. Woken together, all but one would park again.
+Writes never park for a write tracker or a weak slot. They wait at their lane heads instead, so weak writes at
+``WEAK_WRITE_CAP`` take no S0 slots from reads, and the tag unit keeps no count of weak writes of its own.
 
 Snoops that wait for an install park in the same buffer, so two entries are kept for them. AXI operations are
 admitted only while the free entries outnumber the new AXI operations in S1 to S3 plus those two, so AXI operations
 hold at most 14 entries. A snoop is admitted while the free entries outnumber the new operations in flight.
 
 Woken snoops are picked ahead of woken AXI operations and enter S0 in the snoop turn, so a snoop that waited for an
-install never queues behind the AXI operations that the same retire woke. A snoop keeps waiting on an orphaned read
-tracker whose GO has arrived, because the late install still comes.
+install never queues behind the AXI operations that the same retire woke. A woken snoop's result carries
+``waited``, which puts it in the waiting class at D2H Rsp. Snoops park only on a read tracker whose GO has arrived,
+so a snoop never replays at once and a snoop answered in its first pass is always in the fast class. A snoop keeps
+waiting on an orphaned read tracker whose GO has arrived, because the late install still comes.
 
 Trackers and CQIDs
 ------------------
@@ -597,9 +644,9 @@ counterexample, so a model that can no longer fail is caught. It stays outside C
      - 1,302,399 states, 93 s
    * - ``model/iny_tag_pipe.m``
      - one bank cycle by cycle: S0 arbitration with snoop priority, S1 to S3 with the array read on the S0 edge and
-       same-set forwarding, read and write trackers, the replay buffer with its line chain, the tracker flags and
-       the H2D Rsp apply bound
-     - 1,115,305 states, 182 s (three lines), and 53,831 states, 10 s with the liveness pass (two lines)
+       same-set forwarding, read and write trackers, the victim register, the replay buffer with its line chain,
+       the tracker flags and the H2D Rsp apply bound
+     - 1,214,312 states, 61 s (three lines), and 53,833 states, 4 s with the liveness pass (two lines)
 
 Both models also prove that from every state a state with no work in flight can be reached. The pipeline model
 does so on two lines only, because the liveness pass does not finish in the time limit on three. With one fix
@@ -619,7 +666,10 @@ What the models leave out:
   ownership writes are its only operations, and an ownership write that misses or hits S is handled as a read. The
   read request is issued at allocation, H2D Data arrives with the GO, every GO is GO-E, and snoops are SnpInv only. It
   has no data array, bank queue, return network, tag-half rule, CLFlush tracker or maintenance operation, and the
-  write tracker cancelled by a snoop reaches younger operations through the R2 drop flag.
+  write tracker cancelled by a snoop reaches younger operations through the R2 drop flag. The evict takes the
+  write tracker only from a victim register that is refilled in the cycle after the tracker is free. The write
+  register, the claims of uncached writes and their returns, weak slots, the link abort that drops held entries
+  and the refill choice between banks are not modelled.
 
 What the models settled:
 
@@ -631,7 +681,7 @@ What the models settled:
   message can never reach a newer tracker of the same line.
 - The R3 gate covers every H2D Rsp. Only GO-S, GO-E and GO-M can cause a wrong answer, because RspIHitI is correct
   after GO-I or GO-Err.
-- An M victim with no write tracker free replays.
+- An M victim that finds the victim register empty replays and wakes when it is refilled.
 - Without the set-hazard stall every S3 change must reach younger operations of the set: the written row, read and
   write trackers allocated or retired, replay entries taken or freed. Forwarding allocations alone leaves a snoop
   parked on a tracker that its line's install has just retired (R14).
