@@ -71,6 +71,7 @@ module iny_tag_chk
     input logic    claim_missing,
     input logic    weak_want,
     input logic    weak_grant,
+    input logic    recall_seen,     // weak_recall now or pending
 
     // snoop classes
     input logic take_snoop,
@@ -169,6 +170,10 @@ module iny_tag_chk
 
   a_claim_slot_held :
   assert property (@(posedge clk) disable iff (!rst_n) claim_slot |-> claim_write && weak_slot_valid);
+
+  // Once a recall is seen the slot goes back, so a lowered cap holds for every later issue.
+  a_no_claim_on_recall :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_slot |-> !recall_seen);
 
   a_refill_write_empty :
   assert property (@(posedge clk) disable iff (!rst_n) refill_write && !held_drop |-> !write_entry_valid);
@@ -442,6 +447,7 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .claim_missing(claim_missing),
     .weak_want(wt_weak_want),
     .weak_grant(wt_weak_grant),
+    .recall_seen(wt_weak_recall || u_held.recall_pending),
     .take_snoop(u_arb.take_snoop),
     .take_replay_snoop(u_arb.take_replay_snoop),
     .snoop_ok(u_arb.snoop_ok),

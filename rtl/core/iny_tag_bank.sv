@@ -153,6 +153,7 @@ module iny_tag_bank
   logic victim_valid_q;
   wr_trk_t victim_entry_idx;
   logic victim_entry_valid;
+  logic weak_slot_usable;
   logic claim_write;
   logic claim_slot;
   logic weak_head;
@@ -209,7 +210,7 @@ module iny_tag_bank
       .link_active      (link_active),
       .write_entry_valid(write_entry_valid),
       .write_entry_idx  (write_entry_idx),
-      .weak_slot_valid  (wt_weak_slot_valid),
+      .weak_slot_valid  (weak_slot_usable),
       .claim_write      (claim_write),
       .claim_slot       (claim_slot),
       .weak_head        (weak_head),
@@ -235,6 +236,7 @@ module iny_tag_bank
       .victim_valid  (victim_valid_q),
       .victim_idx    (victim_entry_idx),
       .slot_valid    (wt_weak_slot_valid),
+      .slot_usable   (weak_slot_usable),
       .claim_write   (claim_write),
       .claim_slot    (claim_slot),
       .victim_take   (victim_take),
@@ -569,7 +571,7 @@ module iny_tag_bank
       .hold_axi          (flush_hold),
       .alloc_enable      (ctrl.alloc_enable),
       .write_entry_valid (write_entry_valid),
-      .weak_slot_valid   (wt_weak_slot_valid),
+      .weak_slot_valid   (weak_slot_usable),
       .pick_valid        (pick_valid),
       .pick_snoop        (pick_snoop),
       .pick_op           (pick_op),

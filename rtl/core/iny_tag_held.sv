@@ -17,6 +17,7 @@ module iny_tag_held
     output logic    victim_valid,
     output wr_trk_t victim_idx,
     output logic    slot_valid,
+    output logic    slot_usable,  // the slot may be claimed this cycle
 
     // S0 claim and S3 use
     input logic claim_write,  // S0 issues an op with the write entry
@@ -58,6 +59,8 @@ module iny_tag_held
   // WEAK SLOT
   // The unit takes one returned slot per bank and cycle, so a claimed slot that S3 gives back goes first and an
   // unclaimed one waits a cycle. A recall that meets such a return is kept until the slot goes.
+  // A slot granted before a cap write is not claimed once the recall is seen, so the new cap holds from then.
+  assign slot_usable = slot_valid && !weak_recall && !recall_pending;
   assign slot_back   = slot_valid && !claim_slot && !slot_return_s3 && (weak_recall || recall_pending || !weak_waiting);
   assign weak_return = slot_return_s3 || slot_back;
   assign slot_next   = weak_grant || (slot_valid && !claim_slot && !slot_back);
