@@ -277,8 +277,8 @@ list, and an entry held in a register or claimed by an operation in S1 to S3 is 
      - filled by
      - emptied by
    * - write register
-     - ``refill_write`` with ``refill_idx``
-     - the S0 claim of a write
+     - ``refill_write`` with ``refill_idx``, while ``write_want`` is high
+     - the S0 claim of a write, or ``return_valid`` after two cycles with no write waiting
    * - victim register
      - ``refill_victim`` with ``refill_idx``
      - an S3 evict of a miss victim or a flush-class line
@@ -287,9 +287,11 @@ list, and an entry held in a register or claimed by an operation in S1 to S3 is 
      - the S0 claim of a weak write, or ``weak_return``
 
 The three valid bits go out unchanged as ``held_write_valid``, ``held_victim_valid`` and ``weak_slot_valid``.
-``weak_want`` is registered and is high while a weak write waits at an offered lane head or is woken in the replay
-buffer, and the bank will hold no slot after the current edge. The write taken in the cycle does not count, so a
-claim raises no want for itself. The bank gives an unclaimed slot back when no weak write waits, and on
+``write_want`` is registered and is high while a write that needs its own tracker waits at an offered lane head or
+is woken in the replay buffer, and the write register will be empty after the current edge. ``weak_want`` is the
+same for a weak write and the slot. The write taken in the cycle does not count, so a claim raises no want for
+itself. An idle bank therefore holds only its victim entry. The return port takes one entry a cycle, and a claim
+that S3 gives back goes ahead of an idle write entry. The bank gives an unclaimed slot back when no weak write waits, and on
 ``weak_recall``. ``weak_return`` carries one slot per cycle, so a slot that S3 gives back goes first, and a register
 slot due in the same cycle goes one cycle later (a recall is kept until then). ``held_drop`` clears the three
 registers, and the operations in S0 to S3 lose their claims on the same edge, so they neither allocate nor return

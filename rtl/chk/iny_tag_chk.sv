@@ -70,6 +70,7 @@ module iny_tag_chk
     input logic    return_valid,
     input logic    claim_missing,
     input logic    weak_want,
+    input logic    write_want,
     input logic    weak_grant,
     input logic    recall_seen,     // weak_recall now or pending
 
@@ -174,6 +175,10 @@ module iny_tag_chk
   // Once a recall is seen the slot goes back, so a lowered cap holds for every later issue.
   a_no_claim_on_recall :
   assert property (@(posedge clk) disable iff (!rst_n) claim_slot |-> !recall_seen);
+
+  // A write entry is refilled only for a write that waits for it.
+  a_refill_write_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_write && !held_drop |-> write_want);
 
   a_refill_write_empty :
   assert property (@(posedge clk) disable iff (!rst_n) refill_write && !held_drop |-> !write_entry_valid);
@@ -443,9 +448,10 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .s3_use_claim(u_decide.use_claim),
     .s3_claim_idx(s3_op.claim_idx),
     .victim_take(victim_take),
-    .return_valid(wt_return_valid),
+    .return_valid(s3_return),
     .claim_missing(claim_missing),
     .weak_want(wt_weak_want),
+    .write_want(wt_write_want),
     .weak_grant(wt_weak_grant),
     .recall_seen(wt_weak_recall || u_held.recall_pending),
     .take_snoop(u_arb.take_snoop),

@@ -61,6 +61,7 @@ module iny_tag
         .wt_orphaned          (wt.orphaned),
         .wt_held_write_valid  (wt.held_write_valid[b]),
         .wt_held_victim_valid (wt.held_victim_valid[b]),
+        .wt_write_want        (wt.write_want[b]),
         .wt_refill_write      (wt.refill_write[b]),
         .wt_refill_victim     (wt.refill_victim[b]),
         .wt_refill_idx        (wt.refill_idx[b]),

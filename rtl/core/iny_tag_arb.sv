@@ -56,6 +56,7 @@ module iny_tag_arb
     output logic    claim_write,
     output logic    claim_slot,
     output logic    weak_head,          // a weak write waits at a lane head
+    output logic    write_head,         // a write that needs an entry waits at a lane head
     output logic    credit_main,
     output logic    credit_snoop,
     output logic    tag_block,
@@ -88,6 +89,7 @@ module iny_tag_arb
   logic [NumOpLanes-1:0] port_ok;
   logic [NumOpLanes-1:0] port_grant;
   logic [NumOpLanes-1:0] port_weak;
+  logic [NumOpLanes-1:0] port_entry;
   logic claim_ok;
   logic weak_claim_ok;
 
@@ -173,6 +175,7 @@ module iny_tag_arb
     assign needs_entry = link_active && !port_op[p].inactive && uncached_write(port_op[p].kind, alloc_enable);
     assign entry_ok = !needs_entry || ((port_op[p].kind == LOP_WR_WEAK) ? weak_claim_ok : claim_ok);
     assign port_weak[p] = port_valid[p] && (port_op[p].kind == LOP_WR_WEAK) && !port_op[p].inactive;
+    assign port_entry[p] = port_valid[p] && needs_entry;
     assign port_ok[p] = port_valid[p] && !tag_half_busy(
         port_parity
     ) && credit_main && axi_room && !flush_hold && entry_ok;
@@ -232,6 +235,7 @@ module iny_tag_arb
   assign port_ready = take_port ? port_grant : '0;
   // The weak write taken now no longer waits, so it raises no want for the next cycle.
   assign weak_head = ((port_weak & ~port_ready) != '0);
+  assign write_head = ((port_entry & ~port_ready) != '0);
   assign install_ready = take_install;
   assign snoop_ready = take_snoop;
   assign maint_ready = take_maint;

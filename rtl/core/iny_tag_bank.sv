@@ -50,6 +50,7 @@ module iny_tag_bank
     input  logic       [NumWrTrk-1:0] wt_orphaned,
     output logic                      wt_held_write_valid,
     output logic                      wt_held_victim_valid,
+    output logic                      wt_write_want,
     input  logic                      wt_refill_write,
     input  logic                      wt_refill_victim,
     input  wr_trk_t                   wt_refill_idx,
@@ -158,6 +159,10 @@ module iny_tag_bank
   logic claim_slot;
   logic weak_head;
   logic weak_ready;
+  logic write_head;
+  logic write_ready;
+  logic write_back;
+  logic s3_return;
   logic victim_take;
   logic slot_return;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -214,6 +219,7 @@ module iny_tag_bank
       .claim_write      (claim_write),
       .claim_slot       (claim_slot),
       .weak_head        (weak_head),
+      .write_head       (write_head),
       .credit_main      (credit_main),
       .credit_snoop     (credit_snoop),
       .tag_block        (tag_block),
@@ -240,6 +246,10 @@ module iny_tag_bank
       .claim_write   (claim_write),
       .claim_slot    (claim_slot),
       .victim_take   (victim_take),
+      .write_waiting (write_head || write_ready),
+      .return_s3     (s3_return),
+      .write_want    (wt_write_want),
+      .write_back    (write_back),
       .weak_waiting  (weak_head || weak_ready),
       .weak_grant    (wt_weak_grant),
       .weak_recall   (wt_weak_recall),
@@ -528,7 +538,7 @@ module iny_tag_bank
       .wt_alloc_idx      (wt_alloc_idx),
       .wt_alloc          (wt_alloc),
       .victim_take       (victim_take),
-      .return_valid      (wt_return_valid),
+      .return_valid      (s3_return),
       .slot_return       (slot_return),
       .claim_missing     (claim_missing),
       .wt_snoop_valid    (wt_snoop_valid),
@@ -555,7 +565,8 @@ module iny_tag_bank
   );
 
   assign wt_snoop_uqid   = s3_op.snp_uqid;
-  assign wt_return_idx   = s3_op.claim_idx;
+  assign wt_return_valid = s3_return || write_back;
+  assign wt_return_idx   = s3_return ? s3_op.claim_idx : write_entry_idx;
   assign clf_alloc_line  = s3_op.line;
   assign clf_alloc_port  = s3_op.port;
   assign clf_alloc_burst = s3_op.burst;
@@ -578,6 +589,7 @@ module iny_tag_bank
       .pick_take         (pick_take),
       .snoop_waiting     (snoop_waiting),
       .weak_ready        (weak_ready),
+      .write_ready       (write_ready),
       .cam_valid         (s1_valid && s1_op.src == SRC_PORT && !s1_op.replay),
       .cam_line          (s1_op.line),
       .tail_valid        (s2_tail_valid),

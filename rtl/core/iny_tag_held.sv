@@ -13,6 +13,8 @@ module iny_tag_held
 
     // registers
     output logic    write_valid,
+    output logic    write_want,
+    output logic    write_back,   // the unclaimed write entry goes back, through the return port
     output wr_trk_t write_idx,
     output logic    victim_valid,
     output wr_trk_t victim_idx,
@@ -21,7 +23,9 @@ module iny_tag_held
 
     // S0 claim and S3 use
     input logic claim_write,  // S0 issues an op with the write entry
-    input logic claim_slot,   // and the weak slot
+    input logic write_waiting,  // a write that needs the entry waits at a lane head or in the replay buffer
+    input logic return_s3,  // S3 gives a claimed entry back this cycle
+    input logic claim_slot,  // and the weak slot
     input logic victim_take,  // S3 allocates the victim entry
 
     // weak slots
@@ -34,17 +38,29 @@ module iny_tag_held
 );
 
   logic recall_pending;
+  logic write_next;
+  logic [1:0] write_idle;  // cycles the held write entry has had no write waiting
   logic slot_back;
   logic slot_next;
 
   // ENTRY REGISTERS
-  // An entry claimed in S0 leaves the register on the issue edge, so a refill can follow a cycle later.
+  // An entry claimed in S0 leaves the register on the issue edge, so a refill can follow a cycle later. A write
+  // entry that no write has wanted for two cycles goes back, so an idle bank holds only its victim entry. The
+  // return port takes one entry a cycle, and a claim that S3 gives back goes first.
+  assign write_back = write_valid && !claim_write && !return_s3 && (write_idle == 2'd2);
+  assign write_next = refill_write || (write_valid && !claim_write && !write_back);
+
   always_ff @(posedge clk) begin
     if (!rst_n || held_drop) begin
       write_valid  <= 1'b0;
       victim_valid <= 1'b0;
+      write_want   <= 1'b0;
+      write_idle   <= '0;
     end else begin
-      if (claim_write) write_valid <= 1'b0;
+      write_want <= write_waiting && !write_next;
+      if (write_waiting || !write_valid) write_idle <= '0;
+      else if (write_idle != 2'd2) write_idle <= write_idle + 1'b1;
+      if (claim_write || write_back) write_valid <= 1'b0;
       if (refill_write) write_valid <= 1'b1;
       if (victim_take) victim_valid <= 1'b0;
       if (refill_victim) victim_valid <= 1'b1;

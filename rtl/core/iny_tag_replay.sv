@@ -21,6 +21,7 @@ module iny_tag_replay
     input  logic     pick_take,
     output logic     snoop_waiting,      // a woken snoop is ready
     output logic     weak_ready,         // a woken weak write is ready and not picked
+    output logic     write_ready,        // a woken write that needs an entry is ready and not picked
 
     // S1 line CAM, result for S2
     input  logic       cam_valid,
@@ -114,6 +115,7 @@ module iny_tag_replay
   // REPLAY PICK
   // A woken write that needs its own write tracker passes the claim check of a new one.
   logic [ReplayDepth-1:0] weak_ready_vec;
+  logic [ReplayDepth-1:0] write_ready_vec;
   logic [ReplayDepth-1:0] snoop_ready_vec;
 
   for (genvar e = 0; e < ReplayDepth; e++) begin : g_eligible
@@ -130,10 +132,12 @@ module iny_tag_replay
     assign eligible[e] = ready[e] && credit_ok && entry_ok && !(tag_block && (entry_parity == tag_block_half));
     assign snoop_eligible[e] = eligible[e] && parked[e].snoop;
     assign weak_ready_vec[e] = ready[e] && is_weak;
+    assign write_ready_vec[e] = ready[e] && needs_entry;
     assign snoop_ready_vec[e] = ready[e] && parked[e].snoop;
   end
 
   assign weak_ready = ((weak_ready_vec & ~(pick_take ? grant : '0)) != '0);
+  assign write_ready = ((write_ready_vec & ~(pick_take ? grant : '0)) != '0);
   assign snoop_waiting = (snoop_ready_vec != '0);
 
   // Woken snoops go first and take the snoop slot of S0, so they never queue behind AXI replays.

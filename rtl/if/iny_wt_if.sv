@@ -21,6 +21,7 @@ interface iny_wt_if;
   // entries allocated ahead: a write entry that S0 claims and a victim entry that S3 takes, per bank
   logic [NumBanks-1:0] held_write_valid;  // unclaimed write entry in the bank register
   logic [NumBanks-1:0] held_victim_valid;  // victim entry in the bank register
+  logic [NumBanks-1:0] write_want;  // a write that needs a tracker waits and the write register is empty
   logic [NumBanks-1:0] refill_write;  // load refill_idx into the write register
   logic [NumBanks-1:0] refill_victim;  // load refill_idx into the victim register
   wr_trk_t refill_idx[NumBanks];
@@ -62,6 +63,7 @@ interface iny_wt_if;
       input orphaned,
       output held_write_valid,
       output held_victim_valid,
+      output write_want,
       input refill_write,
       input refill_victim,
       input refill_idx,
@@ -97,6 +99,7 @@ interface iny_wt_if;
       output orphaned,
       input held_write_valid,
       input held_victim_valid,
+      input write_want,
       output refill_write,
       output refill_victim,
       output refill_idx,

@@ -210,7 +210,6 @@ module tb_iny_tag;
   int refill_v_now[NumBanks];
   bit refill_hold;  // no register is refilled
   bit refill_hold_victim[NumBanks];
-  bit refill_victim_turn[NumBanks];  // both registers empty: the victim register is refilled next
   bit wt_held[NumWrTrk];  // in a bank register or claimed by an op in flight
   int held_since[NumWrTrk];
   int claim_at[NumBanks][8];  // entry claimed in S0 at cycle c, kept at c % 8, -1 for none
@@ -1701,19 +1700,27 @@ module tb_iny_tag;
     used = wav && from_claim && cl >= 0;
     slot_s3_return[b] = 1'b0;
     if (cl >= 0) begin
-      if (used == retv)
-        err($sformatf("bank %0d: entry %0d claimed at %0d %s", b, cl, c - ClaimDelay,
-                      retv ? "both used and returned" : "neither used nor returned"));
-      if (retv && int'(wt.return_idx[b]) != cl)
+      if (!used && !retv)
+        err($sformatf("bank %0d: entry %0d claimed at %0d neither used nor returned", b, cl, c - ClaimDelay));
+      if (!used && retv && int'(wt.return_idx[b]) != cl)
         err($sformatf("bank %0d: returned entry %0d, the claim holds %0d", b, wt.return_idx[b], cl));
-      if (retv) begin
+      if (!used && retv) begin
         returns[b]++;
         wt_held[cl] = 1'b0;
         note_covered("claimed entry returned");
       end
       slot_s3_return[b] = clw && !(used && wa.weak_write);
-    end else if (retv) begin
-      err($sformatf("bank %0d: entry %0d returned with no claim in S3", b, wt.return_idx[b]));
+    end
+    // an unclaimed write entry goes back once no write has wanted it for two cycles
+    if (retv && !(cl >= 0 && !used)) begin
+      if (w_reg[b] < 0 || int'(wt.return_idx[b]) != w_reg[b]) begin
+        err($sformatf("bank %0d: entry %0d returned, with no claim in S3 and write register %0d", b,
+                      wt.return_idx[b], w_reg[b]));
+      end else begin
+        wt_held[w_reg[b]] = 1'b0;
+        w_reg[b] = -1;
+        note_covered("idle write entry returned");
+      end
     end
     if (fl) begin
       check_flush(b, c, wav, wa, dv, dop, rav, cv, srv);
@@ -2020,10 +2027,10 @@ module tb_iny_tag;
       slots_out = 0;
     end
 
-    // refills for the next cycle, one register per bank, from the bank's quarter of the entries as the write-tracker
-    // unit partitions them, free after this cycle's retires
+    // refills for the next cycle, one register per bank, the victim register first and the write register only while
+    // the bank wants it, from the bank's quarter of the entries, free after this cycle's retires
     for (int b = 0; b < NumBanks; b++) begin
-      bit want_w = w_reg[b] < 0;
+      bit want_w = w_reg[b] < 0 && wt.write_want[b];
       bit want_v = v_reg[b] < 0 && !refill_hold_victim[b];
       int idx = -1;
       refill_w_now[b] = -1;
@@ -2034,9 +2041,8 @@ module tb_iny_tag;
       if (idx < 0) continue;
       wt_held[idx] = 1'b1;
       held_since[idx] = c + 1;
-      if (want_w && !(want_v && refill_victim_turn[b])) refill_w_now[b] = idx;
-      else refill_v_now[b] = idx;
-      refill_victim_turn[b] = !refill_victim_turn[b];
+      if (want_v) refill_v_now[b] = idx;
+      else refill_w_now[b] = idx;
     end
 
     // one weak slot per cycle under the cap, round robin over the banks that want one
@@ -2350,7 +2356,6 @@ module tb_iny_tag;
       refill_w_now[b] = -1;
       refill_v_now[b] = -1;
       refill_hold_victim[b] = 1'b0;
-      refill_victim_turn[b] = 1'b0;
       claims[b] = 0;
       returns[b] = 0;
       slot_reg[b] = 1'b0;

@@ -797,8 +797,8 @@
   // FOUR BANKS TAKE ENTRIES IN ONE CYCLE
   // A partial weak write of an absent line (bank 0), a full strong write of an absent line (bank 1), a read miss
   // whose victim is an M line (bank 2) and a partial strong write of an M line (bank 3) decide in one cycle. The
-  // weak write waits at its lane head for a slot, so the other three are sent from one to six cycles after it, one
-  // offset per round, and at least one round must put all four S3 decisions in one cycle. Each allocation must use
+  // writes wait at their lane heads for an entry (and the weak one for a slot), so the read is sent from zero to five
+  // cycles after them, one offset per round, and at least one round must put all four S3 decisions in one cycle. Each allocation must use
   // the entry the model placed in its bank: the claims of the writes, the victim register of the read.
   task automatic test_alloc_four_banks();
     int set2 = 40;
@@ -822,9 +822,9 @@
       go_override[miss] = GO_M;
       wt_allocs_max = 0;
       ids[0] = push_op(0, LOP_WR_WEAK, line_of(bank_t'(0), set_t'(60 + r), tag_t'('h7a0 + r)), 1'b0, t);
-      ids[1] = push_op(1, LOP_WR_STRONG, line_of(bank_t'(1), set_t'(60 + r), tag_t'('h7b0 + r)), 1'b1, t + r + 1);
-      ids[2] = push_op(2, LOP_READ, miss, 1'b0, t + r + 1);
-      ids[3] = push_op(3, LOP_WR_STRONG, line_of(bank_t'(3), set_t'(41 + r), tag_t'('h740 + r)), 1'b0, t + r + 1);
+      ids[1] = push_op(1, LOP_WR_STRONG, line_of(bank_t'(1), set_t'(60 + r), tag_t'('h7b0 + r)), 1'b1, t);
+      ids[2] = push_op(2, LOP_READ, miss, 1'b0, t + r);
+      ids[3] = push_op(3, LOP_WR_STRONG, line_of(bank_t'(3), set_t'(41 + r), tag_t'('h740 + r)), 1'b0, t);
       for (int k = 0; k < 4; k++) wait_decided(ids[k], 600);
       if (ops[ids[2]].decide_cycle == ops[ids[0]].decide_cycle && ops[ids[1]].decide_cycle == ops[ids[0]].decide_cycle)
         begin
@@ -881,9 +881,9 @@
     ctrl.weak_write_cap = (WrTrkW + 1)'(3);
     weak_recall_next = 1'b1;
     tick(2);
+    // idle banks have given their write entries back, and none is refilled now
     refill_hold = 1'b1;
-    for (int b = 0; b < NumBanks; b++) void'(push_op(b, LOP_WR_STRONG, line_of(bank_t'(b), set_t'(100), tag_t'('ha00 + b)), 1'b1, 0));
-    wait_quiet(4000, "weak caps drain the write registers");
+    tick(4);
     for (int b = 0; b < NumBanks; b++) begin
       if (w_reg[b] >= 0) err($sformatf("weak caps: bank %0d write register still full", b));
       void'(push_op(b, LOP_WR_WEAK, line_of(bank_t'(b), set_t'(101), tag_t'('ha10 + b)), 1'b1, 0));
@@ -997,7 +997,9 @@
     establish(lines, states);
     wait_quiet(4000, "r29 setup");
     for (int b = 0; b < NumBanks; b++) begin
-      if (!wt.held_write_valid[b] || !wt.held_victim_valid[b]) err($sformatf("r29: bank %0d holds no entries at rest", b));
+      if (wt.held_write_valid[b] || !wt.held_victim_valid[b])
+        err($sformatf("r29: bank %0d at rest holds write entry %0b and victim entry %0b, expected 0 and 1", b,
+                      wt.held_write_valid[b], wt.held_victim_valid[b]));
     end
     flushing = 1'b1;
     start = cycle;
@@ -1016,7 +1018,7 @@
     foreach (lines[i]) if (state_of(lines[i]) != LINE_I) err($sformatf("r29: %s still %s", hex(lines[i]), state_of(lines[i]).name()));
     if (maint.trackers_idle != '1) err($sformatf("r29: trackers_idle %b after the flush", maint.trackers_idle));
     for (int b = 0; b < NumBanks; b++) begin
-      if (!wt.held_write_valid[b] || !wt.held_victim_valid[b]) err($sformatf("r29: bank %0d holds no entries after the flush", b));
+      if (!wt.held_victim_valid[b]) err($sformatf("r29: bank %0d holds no victim entry after the flush", b));
     end
     note_covered("flush with entries held");
   endtask
@@ -1044,7 +1046,7 @@
     tick(6000);
     for (int b = 0; b < NumBanks; b++) begin
       old_used[b] = 0;
-      if (w_reg[b] < 0 || v_reg[b] < 0) err($sformatf("r30: bank %0d holds no entries after the idle", b));
+      if (v_reg[b] < 0) err($sformatf("r30: bank %0d holds no victim entry after the idle", b));
     end
     for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < 4; k++) begin
@@ -1069,7 +1071,7 @@
     end
     wait_quiet(8000, "r30 drain");
     for (int b = 0; b < NumBanks; b++) begin
-      if (old_used[b] < 2) err($sformatf("r30: bank %0d used %0d of the entries it held through the idle", b, old_used[b]));
+      if (old_used[b] < 1) err($sformatf("r30: bank %0d did not use the victim entry it held through the idle", b));
     end
     $display("INFO r30: longest write-tracker life %0d cycles, timeout after %0d", wt_life_max,
              TimeoutTicks * int'(ctrl.timeout_tick));
