@@ -107,6 +107,7 @@ module iny_replay_formal
       .pick_take         (pick_take),
       .snoop_waiting     (),
       .weak_ready        (),
+      .write_ready       (),
       .cam_valid         (cam_valid),
       .cam_line          (cam_line),
       .tail_valid        (tail_valid),
