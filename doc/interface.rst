@@ -1034,33 +1034,79 @@ Snoop latency
 -------------
 
 The latency of a snoop runs from the cycle its H2D Req transfers to the
-first cycle its D2H Rsp is valid. Each line belongs to one of four banks,
-the XOR of the ten 2-bit fields of line address bits [19:0], and each bank
-looks up one snoop per cycle. Snoops go ahead of every other operation in
-their bank, except the install of a snoop's own line, which goes first, and
-an install that has waited while four snoops were taken, which goes next.
+first cycle its D2H Rsp is valid. Only cycles in which the block holds a
+D2H Rsp credit and ``d2h_rsp_ready`` is high count, and the first such
+cycle after one that does not count is not counted either, because a
+response offered but not taken is held and goes out next. Each line belongs
+to one of four banks, the XOR of the ten 2-bit fields of line address bits
+[19:0], and each bank looks up one snoop per cycle. The bounds below assume
+that the bank's data queue is not full.
 
-A snoop of a line with no fill pending is answered within
-``L0 + k + floor(n / 4) + 4`` cycles. ``L0`` is 7 cycles (two for the H2D
-Rsp order, the bank queue, four bank stages and the response stage). ``k`` is
-the number of snoops accepted before it, in any bank, whose D2H Rsp has not
-transferred when it is accepted, and ``n`` is the number of those in its own
-bank.
+A snoop belongs to one of two classes:
+
+- **Fast**: answered from its first lookup. A snoop is always in this class
+  unless its line has a fill that has received its GO and is not yet
+  installed.
+- **Waiting**: it parked and was looked up again after its wake. Today a
+  snoop parks only on a read tracker that has received its GO, and the wake
+  is the cycle in which the install of that line retires the tracker (S3).
+
+Each bank takes snoops ahead of every other operation, a new snoop ahead of
+a woken one. While a new snoop is offered to the bank, a woken snoop is
+taken only on its turn: once a woken snoop has been ready for 8 cycles
+without being taken, the next snoop slot goes to a woken snoop, and the
+count starts again from 0 when a woken snoop is taken. A new snoop lets the
+install of its own line go first, and an install that has waited while four
+snoops were taken goes next.
+
+D2H Rsp carries one response per cycle. It sends the oldest ready
+fast-class response first, by H2D Req order, and a waiting-class response
+only when no fast-class response is ready or on the waiting turn. The turn
+comes once a waiting-class response has been ready in 8 counted cycles
+without being sent, and it sends the oldest ready waiting-class response.
+The count starts again from 0 when a waiting-class response is sent. A
+response offered and not taken is held until it is taken, whatever its
+class.
+
+A fast-class snoop is answered within
+``L0 + k + floor((n + t) / 4) + 4 + t + u`` cycles, where:
+
+- ``L0`` is 7 cycles: two to order the snoop behind the H2D Rsp messages
+  accepted with it (the second is the bank queue), four bank stages and the
+  response stage.
+- ``k`` counts the snoops accepted before it that, when it is accepted, are
+  either of its own bank and not yet taken by S0, or in the fast class with
+  no D2H Rsp transferred. ``n`` is the number of those in its own bank.
+- ``t`` is the number of woken snoops that S0 of its bank takes while it
+  waits there. There is at most one in any 9 cycles, so ``t`` is at most
+  ``1 + floor((n + floor(n / 4) + 4) / 8)``.
+- ``u`` is the number of waiting-class responses sent while its response
+  is ready. There is at most one in any 9 counted cycles, so ``u`` is at
+  most ``1 + floor((k - n) / 8)``.
 
 In its bank the snoop waits one cycle for each of the ``n`` snoops ahead of
-it, ``floor(n / 4)`` for the installs they let through, one for the install
-of its own line and at most three while the tag-array half of its set is
-written. D2H Rsp carries one response per cycle and sends the oldest snoop's
-response first, by H2D Req order, so each of the other ``k - n`` snoops adds
-at most one cycle there. The bound assumes that D2H Rsp has a credit and is
-ready, and that the bank's data queue is not full.
+it and each of the ``t`` woken snoops, ``floor((n + t) / 4)`` cycles for the
+installs those snoops let through, one for the install of its own line and
+at most three while the tag-array half of its set is written. At D2H Rsp
+each of the other ``k - n`` snoops adds at most one cycle, and each waiting
+turn one more. Parked snoops add nothing but the turns ``t`` and ``u``.
 
-The bound is at most 16 cycles when ``k`` is at most 4, so a host that keeps
-no more than five snoops outstanding at once gets every such snoop answered
-within 16 cycles. A snoop whose write tracker retires while the snoop is in
-the bank is looked up once more, which adds one pass of at most ``L0``
-cycles. A snoop of a line whose fill is pending waits for the install of that
-line (see the table above) and is not covered by the bound.
+With no other snoop ahead the bound is 13 cycles. It is at most 16 cycles
+when ``k`` is at most 3 and ``n`` at most 2, so a host that keeps no more
+than three snoops outstanding, not counting parked ones, gets every
+fast-class snoop answered within 16 cycles.
+
+A waiting-class snoop is answered within ``26 + 13 w + 9 v`` cycles of its
+wake, where ``w`` is the number of woken snoops that S0 of its bank takes
+after its wake and before it, and ``v`` the number of waiting-class
+responses sent while its response is ready. The snoop is ready in S0 the
+cycle after its wake. There it waits at most 8 cycles for its turn, one for
+a waiting install and three for the tag-array half, so S0 takes it or one
+of the ``w`` within every 13 cycles. The four bank stages and the response
+stage follow, and at D2H Rsp each waiting turn takes at most 9 counted
+cycles. From its H2D Req the latency of a waiting-class snoop also contains
+the wait for the host's H2D Data and for the install, which the block does
+not bound.
 
 Bogus
 -----
