@@ -24,7 +24,8 @@ module iny_snp_chk
     input d2h_rsp_t                      rsp,
     input logic                          rsp_ready,
     input logic          [NumSnpTrk-1:0] rsp_grant,
-    input logic          [NumSnpTrk-1:0] rsp_pending,
+    input logic          [NumSnpTrk-1:0] rsp_fast,
+    input logic          [NumSnpTrk-1:0] rsp_wait,
     input logic          [NumSnpTrk-1:0] older                [NumSnpTrk],
     input logic                          snp_data_valid,
     input d2h_data_t                     snp_data,
@@ -70,14 +71,98 @@ module iny_snp_chk
     end
   end
 
+  // RESPONSE CLASSES
+  // Each result's class is kept here from the bank result, and the turn is counted from the sends alone.
+  localparam int unsigned TurnSends = 8;
+  localparam int unsigned TurnPeriod = TurnSends + 1;
+
+  logic [NumSnpTrk-1:0] result_in;
+  logic [NumSnpTrk-1:0] result_waited;
+  logic [NumSnpTrk-1:0] ready;  // result in, response not yet sent
+  logic [NumSnpTrk-1:0] waited;
+  logic [NumSnpTrk-1:0] ready_fast;
+  logic [NumSnpTrk-1:0] ready_wait;
+  logic                 rsp_take;
+  logic                 take_wait;
+  int unsigned          fast_run;  // fast sends while a waiting response was ready, since the last waiting send
+  int unsigned          other_sends[NumSnpTrk];  // sends of others while this waiting response is ready
+  int unsigned          wait_sends [NumSnpTrk];  // waiting sends of others in that time
+
+  always_comb begin
+    result_in     = '0;
+    result_waited = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (result_valid[b]) begin
+        result_in[result[b].snp_trk]     = 1'b1;
+        result_waited[result[b].snp_trk] = result[b].waited;
+      end
+    end
+    result_in = result_in & busy;
+  end
+
+  assign ready_fast = ready & ~waited;
+  assign ready_wait = ready & waited;
+  assign rsp_take   = rsp_valid && rsp_ready;
+  assign take_wait  = rsp_take && ((rsp_grant & ready_wait) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_active) begin
+      ready    <= '0;
+      waited   <= '0;
+      fast_run <= 0;
+    end else begin
+      ready  <= (ready & ~(rsp_take ? rsp_grant : '0)) | result_in;
+      waited <= (waited & ~result_in) | (result_in & result_waited);
+      if (take_wait) begin
+        fast_run <= 0;
+      end else if (rsp_take && (ready_wait != '0)) begin
+        fast_run <= fast_run + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumSnpTrk; i++) begin
+      if (result_in[i]) begin
+        other_sends[i] <= 0;
+        wait_sends[i]  <= 0;
+      end else if (rsp_take && !rsp_grant[i]) begin
+        other_sends[i] <= other_sends[i] + 1;
+        if (take_wait) wait_sends[i] <= wait_sends[i] + 1;
+      end
+    end
+  end
+
+  a_rsp_ready_vectors :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   (rsp_fast == ready_fast) && (rsp_wait == ready_wait));
+
+  // Every ninth send, at the latest, is a waiting one while a waiting response is ready.
+  a_wait_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   (rsp_take && (ready_wait != '0) && !take_wait) |-> (fast_run < TurnSends));
+
+  // A ready waiting response is sent within one turn period of sends for itself and each waiting send ahead.
+  for (genvar i = 0; i < NumSnpTrk; i++) begin : g_wait_bound
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                     ready_wait[i] |-> (other_sends[i] <= TurnPeriod * wait_sends[i] + TurnSends));
+  end
+
+  c_wait_turn :
+  cover property (@(posedge clk) disable iff (!rst_n || !link_active) take_wait && (ready_fast != '0));
+
   // RESPONSE AGE
   // Ages come from the accept cycles recorded here, never from the age matrix. A fresh pick is one made in a
-  // cycle after an offer was taken or when none was shown. A held offer stays put even when an older response
-  // arrives behind it, which the stable-offer check covers.
+  // cycle after an offer was taken or when none was shown. It takes the oldest ready fast response, or the
+  // oldest ready waiting one on the turn or when no fast one is ready. A held offer stays put even when an older
+  // response arrives behind it, which the stable-offer check covers.
   logic [31:0] age               [NumSnpTrk];
   logic [31:0] grant_age;
   logic        offer_held;
+  logic        pick_wait;
   logic        fresh_pick_oldest;
+  logic        fresh_pick_class;
   logic        age_order_ok;
 
   always_ff @(posedge clk) begin
@@ -87,6 +172,9 @@ module iny_snp_chk
       offer_held <= rsp_valid && !rsp_ready;
     end
   end
+
+  assign pick_wait = (fast_run >= TurnSends) || (ready_fast == '0);
+  assign fresh_pick_class = ((rsp_grant & (pick_wait ? ready_wait : ready_fast)) != '0);
 
   always_comb begin
     grant_age = '0;
@@ -99,7 +187,7 @@ module iny_snp_chk
   always_comb begin
     fresh_pick_oldest = 1'b1;
     for (int i = 0; i < NumSnpTrk; i++) begin
-      if (rsp_pending[i] && (age[i] > grant_age)) fresh_pick_oldest = 1'b0;
+      if ((pick_wait ? ready_wait[i] : ready_fast[i]) && (age[i] > grant_age)) fresh_pick_oldest = 1'b0;
     end
   end
 
@@ -112,8 +200,12 @@ module iny_snp_chk
     end
   end
 
-  a_rsp_grant_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (rsp_grant & ~rsp_pending) == '0);
+  a_rsp_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) (rsp_grant & ~ready) == '0);
+
+  a_rsp_class :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active)
+                   (rsp_valid && !offer_held) |-> fresh_pick_class);
 
   a_rsp_oldest :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active)
@@ -210,7 +302,8 @@ bind iny_snp iny_snp_chk u_snp_chk (
     .rsp                  (d2h.rsp),
     .rsp_ready            (d2h.rsp_ready),
     .rsp_grant            (rsp_gnt),
-    .rsp_pending          (rsp_pending),
+    .rsp_fast             (rsp_fast),
+    .rsp_wait             (rsp_wait),
     .older                (u_rsp_age.older),
     .snp_data_valid       (d2h.snp_data_valid),
     .snp_data             (d2h.snp_data),

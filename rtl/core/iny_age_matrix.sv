@@ -1,12 +1,13 @@
-// Age matrix that grants the oldest requesting entry, by order of allocation.
+// Age matrix that grants the oldest requesting entry of each request vector, by order of allocation.
 module iny_age_matrix #(
-    parameter int unsigned Width = 4
+    parameter int unsigned Width = 4,
+    parameter int unsigned Picks = 1   // request vectors sharing one order
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic [Width-1:0] alloc,    // one entry at most, which becomes the youngest
-    input  logic [Width-1:0] request,
-    output logic [Width-1:0] grant
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic [Width-1:0]            alloc,    // one entry at most, which becomes the youngest
+    input  logic [Picks-1:0][Width-1:0] request,
+    output logic [Picks-1:0][Width-1:0] grant
 );
 
   localparam int unsigned Pairs = Width * (Width - 1) / 2;
@@ -49,8 +50,10 @@ module iny_age_matrix #(
 
   // OLDEST REQUEST
   always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      grant[i] = request[i] && ((request & older[i]) == '0);
+    for (int p = 0; p < Picks; p++) begin
+      for (int i = 0; i < Width; i++) begin
+        grant[p][i] = request[p][i] && ((request[p] & older[i]) == '0);
+      end
     end
   end
 

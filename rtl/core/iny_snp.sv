@@ -1,7 +1,9 @@
 // Snoop trackers: H2D Req credits, snoop operations into the banks, responses and snoop data.
 module iny_snp
   import iny_pkg::*;
-(
+#(
+    parameter int unsigned TurnSends = 8  // fast sends a ready waiting response lets pass
+) (
     input logic                 clk,
     input logic                 rst_n,
           iny_snp_if.snp        snp,
@@ -59,7 +61,6 @@ module iny_snp
 
   // TRACKER STATE
   trk_vec_t    busy;
-  trk_vec_t    rsp_pending;  // result in, response not yet taken
   trk_vec_t    rsp_done;  // response taken by the D2H Rsp stage
   trk_vec_t    data_wait;  // array data owed on D2H Data
   trk_vec_t    has_data;  // array data in the buffer
@@ -225,39 +226,83 @@ module iny_snp
   end
 
   // RESPONSE OUTPUT
-  // The oldest pending response, by H2D Req accept, feeds the D2H Rsp output stage directly. A pick that is not
-  // taken is held, so the offer stays stable while older results arrive.
-  trk_vec_t                           alloc_vec;
-  trk_vec_t                           rsp_request;
-  trk_vec_t                           rsp_gnt;
-  trk_vec_t                           rsp_hold;
-  logic                               rsp_holding;
-  logic                               rsp_take;
-  logic     [$bits(d2h_rsp_op_e)-1:0] rsp_opcode;
-  uqid_t                              rsp_uqid;
+  // Fast responses go oldest first, by H2D Req accept. A waiting response goes when no fast one is ready, or on
+  // its turn after TurnSends fast responses were sent while one was ready. Both classes are picked in parallel and
+  // the class select comes after the matrix, so it adds one mux level. A pick that is not taken is held, so the
+  // offer stays stable while older results arrive.
+  localparam int unsigned TurnW = $clog2(TurnSends + 1);
+
+  typedef enum int unsigned {
+    PICK_FAST,
+    PICK_WAIT,
+    NumPicks
+  } pick_e;
+
+  trk_vec_t                                   alloc_vec;
+  trk_vec_t                                   rsp_fast;  // ready fast responses
+  trk_vec_t                                   rsp_wait;  // ready waiting responses
+  logic     [NumPicks-1:0][NumSnpTrk-1:0]     rsp_request;
+  logic     [NumPicks-1:0][NumSnpTrk-1:0]     class_gnt;
+  trk_vec_t                                   rsp_gnt;
+  logic                                       rsp_gnt_wait;
+  trk_vec_t                                   rsp_hold;
+  logic                                       rsp_hold_wait;
+  logic                                       rsp_holding;
+  logic                                       rsp_take;
+  logic                                       fast_any;
+  logic                                       pick_wait;
+  logic     [                    TurnW-1:0]   turn_count;
+  logic                                       turn;
+  logic     [        $bits(d2h_rsp_op_e)-1:0] rsp_opcode;
+  uqid_t                                      rsp_uqid;
 
   assign alloc_vec = accept_legal ? trk_vec_t'(1) << free_idx : '0;
-  assign rsp_request = rsp_holding ? rsp_hold : rsp_pending;
+  assign rsp_request[PICK_FAST] = rsp_fast;
+  assign rsp_request[PICK_WAIT] = rsp_wait;
   assign rsp_take = d2h.rsp_valid && d2h.rsp_ready;
   assign rsp_load = rsp_take ? rsp_gnt : '0;
 
   iny_age_matrix #(
-      .Width(NumSnpTrk)
+      .Width(NumSnpTrk),
+      .Picks(NumPicks)
   ) u_rsp_age (
       .clk    (clk),
       .rst_n  (rst_n),
       .alloc  (alloc_vec),
       .request(rsp_request),
-      .grant  (rsp_gnt)
+      .grant  (class_gnt)
   );
+
+  // Class select
+  assign fast_any = (rsp_fast != '0);
+  assign pick_wait = turn || !fast_any;
+  assign rsp_gnt = rsp_holding ? rsp_hold : (pick_wait ? class_gnt[PICK_WAIT] : class_gnt[PICK_FAST]);
+  assign rsp_gnt_wait = rsp_holding ? rsp_hold_wait : pick_wait;
 
   always_ff @(posedge clk) begin
     if (!fifo_rst_n) begin
-      rsp_holding <= 1'b0;
-      rsp_hold    <= '0;
+      rsp_holding   <= 1'b0;
+      rsp_hold      <= '0;
+      rsp_hold_wait <= 1'b0;
     end else begin
-      rsp_holding <= d2h.rsp_valid && !d2h.rsp_ready;
-      rsp_hold    <= rsp_gnt;
+      rsp_holding   <= d2h.rsp_valid && !d2h.rsp_ready;
+      rsp_hold      <= rsp_gnt;
+      rsp_hold_wait <= rsp_gnt_wait;
+    end
+  end
+
+  // Waiting turn
+  // Only fast sends count, so the turn never costs a fast response a cycle in which D2H Rsp could not send.
+  always_ff @(posedge clk) begin
+    if (!fifo_rst_n) begin
+      turn_count <= '0;
+      turn       <= 1'b0;
+    end else if (rsp_take && rsp_gnt_wait) begin
+      turn_count <= '0;
+      turn       <= 1'b0;
+    end else if (rsp_take && (rsp_wait != '0) && !turn) begin
+      turn_count <= turn_count + 1'b1;
+      turn       <= (turn_count == TurnW'(TurnSends - 1));
     end
   end
 
@@ -276,7 +321,7 @@ module iny_snp
   assign d2h.rsp.opcode = d2h_rsp_op_e'(rsp_opcode);
   assign d2h.rsp.uqid   = rsp_uqid;
 
-  assign d2h.rsp_valid  = link_active && (rsp_pending != '0);
+  assign d2h.rsp_valid  = link_active && (fast_any || (rsp_wait != '0));
 
   // SNOOP DATA
   // Buffer writes from the data banks cannot wait, so a read goes only in a cycle without one.
@@ -378,16 +423,19 @@ module iny_snp
   trk_vec_t result_in;
   trk_vec_t result_array;
   trk_vec_t result_poison;
+  trk_vec_t result_waited;
 
   always_comb begin
     result_in     = '0;
     result_array  = '0;
     result_poison = '0;
+    result_waited = '0;
     for (int b = 0; b < NumBanks; b++) begin
       if (snp.result_valid[b]) begin
         result_in[snp.result[b].snp_trk]     = 1'b1;
         result_array[snp.result[b].snp_trk]  = (snp.result[b].source == SNP_SRC_ARRAY);
         result_poison[snp.result[b].snp_trk] = snp.result[b].poison;
+        result_waited[snp.result[b].snp_trk] = snp.result[b].waited;
       end
     end
     result_in = result_in & busy;
@@ -398,7 +446,8 @@ module iny_snp
   always_ff @(posedge clk) begin
     if (!fifo_rst_n) begin
       busy        <= '0;
-      rsp_pending <= '0;
+      rsp_fast    <= '0;
+      rsp_wait    <= '0;
       rsp_done    <= '0;
       data_wait   <= '0;
       has_data    <= '0;
@@ -406,7 +455,8 @@ module iny_snp
       poison      <= '0;
     end else begin
       busy        <= (busy & ~retire) | (accept_legal ? trk_vec_t'(1) << free_idx : '0);
-      rsp_pending <= (rsp_pending & ~rsp_load) | result_in;
+      rsp_fast    <= (rsp_fast & ~rsp_load) | (result_in & ~result_waited);
+      rsp_wait    <= (rsp_wait & ~rsp_load) | (result_in & result_waited);
       rsp_done    <= (rsp_done & ~retire) | rsp_load;
       data_wait   <= (data_wait & ~data_xfer) | (result_in & result_array);
       has_data    <= (has_data & ~retire) | (buf_write ? trk_vec_t'(1) << snpbuf.idx : '0);
