@@ -25,6 +25,8 @@ module iny_snp_formal
   localparam int unsigned SnoopLatencyMax = 16;
   localparam int unsigned UnitBound = SnoopLatencyMax - RspStage;
   localparam int unsigned AgeW = 5;
+  localparam int unsigned TurnSends = 2;  // shortened so that turns fit in the proof depth
+  localparam int unsigned CountW = SnpTrkW + 1;
 
   // UNIT UNDER PROOF
   iny_snp_if snp ();
@@ -35,7 +37,9 @@ module iny_snp_formal
   logic h2d_req_ready;
   logic h2d_req_credit_return;
 
-  iny_snp u_snp (
+  iny_snp #(
+      .TurnSends(TurnSends)
+  ) u_snp (
       .clk                  (clk),
       .rst_n                (rst_n),
       .snp                  (snp.snp),
@@ -52,9 +56,11 @@ module iny_snp_formal
   );
 
   // BANK PIPELINES
-  // A snoop taken in S0 gives its result in S3, three cycles later.
-  logic     [NumBanks-1:0] stage_valid[LookupStages];
-  snp_trk_t                stage_trk  [LookupStages] [NumBanks];
+  // A snoop taken in S0 gives its result in S3, three cycles later. The top UQID bit, chosen by the host side
+  // of this harness, makes the result a waiting one, so the class of every response shows on D2H Rsp.
+  logic     [NumBanks-1:0] stage_valid [LookupStages];
+  snp_trk_t                stage_trk   [LookupStages] [NumBanks];
+  logic     [NumBanks-1:0] stage_waited[LookupStages];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,8 +73,12 @@ module iny_snp_formal
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NumBanks; b++) begin
-      stage_trk[0][b] <= snp.op[b].snp_trk;
-      for (int s = 1; s < LookupStages; s++) stage_trk[s][b] <= stage_trk[s-1][b];
+      stage_trk[0][b]    <= snp.op[b].snp_trk;
+      stage_waited[0][b] <= snp.op[b].uqid[UqidW-1];
+      for (int s = 1; s < LookupStages; s++) begin
+        stage_trk[s][b]    <= stage_trk[s-1][b];
+        stage_waited[s][b] <= stage_waited[s-1][b];
+      end
     end
   end
 
@@ -78,6 +88,7 @@ module iny_snp_formal
       snp.result_valid[b] = stage_valid[LookupStages-1][b];
       snp.result[b] = result_fields;
       snp.result[b].snp_trk = stage_trk[LookupStages-1][b];
+      snp.result[b].waited = stage_waited[LookupStages-1][b];
     end
   end
 
@@ -156,6 +167,36 @@ module iny_snp_formal
     if (accept && (in_flight == '0)) watch_uqid <= h2d_req_uqid;
   end
 
+  // RESPONSE CLASSES
+  // Waiting responses ready, and fast sends while one was ready since the last waiting send.
+  logic              sent_wait;
+  logic [CountW-1:0] wait_ready;
+  logic [CountW-1:0] wait_results;
+  logic [       3:0] fast_run;
+
+  assign sent_wait = rsp_fire && d2h.rsp.uqid[UqidW-1];
+
+  always_comb begin
+    wait_results = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      wait_results = wait_results + CountW'(snp.result_valid[b] && snp.result[b].waited);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_ready <= '0;
+      fast_run   <= '0;
+    end else begin
+      wait_ready <= wait_ready + wait_results - CountW'(sent_wait);
+      if (sent_wait) begin
+        fast_run <= '0;
+      end else if (rsp_fire && (wait_ready != '0) && (fast_run != '1)) begin
+        fast_run <= fast_run + 1'b1;
+      end
+    end
+  end
+
   // ENVIRONMENT
   always_comb begin
     if (!started) begin
@@ -171,6 +212,8 @@ module iny_snp_formal
       req_opcode_known : assume (!h2d_req_valid || (h2d_req_opcode inside {SNP_DATA, SNP_INV, SNP_CUR}));
       // H2D channels: a UQID names one open snoop
       req_uqid_unique : assume (!(h2d_req_valid && watch && !answered && (h2d_req_uqid == watch_uqid)));
+      // Snoop classes: a snoop answered three cycles after S0 took it never parked, so the lone snoop is fast
+      lone_snoop_fast : assume (!(h2d_req_valid && (in_flight == '0) && h2d_req_uqid[UqidW-1]));
       // Snoops and the snoop data buffer: array data only for a snoop that gave an array result
       result_source_known : assume (result_fields.source != 2'd3);
     end
@@ -199,6 +242,7 @@ module iny_snp_formal
     if (live) begin
       cover_watch_answered : cover (watch && !answered && rsp_fire && (d2h.rsp.uqid == watch_uqid));
       cover_busy : cover (in_flight == (SnpTrkW + 1)'(NumSnpTrk));
+      cover_wait_turn : cover (sent_wait && (fast_run == 4'(TurnSends)));
     end
   end
 `endif
