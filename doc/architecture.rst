@@ -428,16 +428,24 @@ presents a snoop ahead of an earlier GO, so a GO that the host sent before a sno
 from the first matching row of the snoop table in the interface specification. The response goes out without waiting
 for data or for a pull.
 
-Results from the four banks set the trackers' pending flags, and the single D2H Rsp output takes one response per cycle,
-the oldest first by H2D Req accept. The order is kept in an age matrix (``iny_age_matrix``) with one bit per pair of
-trackers, 2,016 flops for 64 trackers, written when the younger of the pair is allocated. A response is picked when no
-older tracker has one pending: each tracker ANDs the pending vector with its matrix row and reduces 64 bits, and the
-one-hot grant selects the opcode and UQID into the output stage of ``iny_d2h_arb``. In a generic Yosys synthesis the
-pick is seven levels of two-input gates and the select about seven more, with no carry chain. ``make synth`` has not
-measured it yet. We chose the matrix over sequence numbers, because a snoop can wait on a fill for any length of time,
-so a number of any width can wrap past it, and because a 64-way compare tree is deeper. A pick that is not taken is
-held, so the offer stays stable, and an older response that arrives meanwhile goes out next. Only a missing D2H Rsp
-credit or ready holds an offer.
+Results from the four banks set the trackers' pending flags, one vector per class: a result with ``waited`` set
+(the snoop parked and was woken) is a waiting response, any other a fast one. The single D2H Rsp output takes one
+response per cycle, the oldest fast one first by H2D Req accept. A waiting response goes when no fast one is ready,
+or on its turn: a counter of the fast responses sent while a waiting one is ready reaches 8, and the oldest waiting
+response goes next. The counter clears when a waiting response is sent. It counts sends rather than cycles, so cycles
+without a D2H Rsp credit or ready never bring a turn forward. Without the classes the responses of snoops woken by one
+install come ready together and, being older, hold up every fast response behind them.
+
+The order is kept in an age matrix (``iny_age_matrix``) with one bit per pair of trackers, 2,016 flops for 64
+trackers, written when the younger of the pair is allocated. Both classes are picked from the same matrix in
+parallel: each tracker ANDs its class vector with its matrix row and reduces 64 bits. The class select and the held
+pick follow as one mux level, and the one-hot grant selects the opcode and UQID into the output stage of
+``iny_d2h_arb``. The class select depends only on registers and on the OR of the fast vector, which is reduced beside
+the matrix. In a generic Yosys synthesis the pick is about eight levels of two-input gates and the select about seven
+more, with no carry chain. ``make synth`` has not measured it yet. We chose the matrix over sequence numbers, because a snoop can wait on
+a fill for any length of time, so a number of any width can wrap past it, and because a 64-way compare tree is
+deeper. A pick that is not taken is held, so the offer stays stable, and an older response that arrives meanwhile
+goes out next. Only a missing D2H Rsp credit or ready holds an offer.
 
 A snoop decision in S3 and the issue of an evict request, or its pull commit, never fall in one cycle for the same
 write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.
@@ -568,14 +576,17 @@ Budgets
   data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
   neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
   cycle. Both are known issues.
-- Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A snoop then
-  waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the install of its
-  own line and at most three for the tag-half hold. S3 never stalls, because data-queue credits are taken in S0.
-- Snoop responses: take the last cycle before a snoop's response goes out in which D2H Rsp sent nothing older. From
-  then on it sends an older response every cycle. Those are snoops of other banks unanswered at the accept, at most
-  ``k - n`` of them, and snoops of the same bank that left S3 after that cycle. A same-bank snoop that left S3 before
-  this one held it up a cycle in the bank and one that left later did not, so the bank term covers each of them once.
-  Adding ``k - n`` to the bank term gives the bound in the interface specification.
+- Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A fast
+  snoop then waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the
+  install of its own line, at most three for the tag-half hold, and one per woken snoop's turn (at most one in 9
+  cycles). S3 never stalls, because data-queue credits are taken in S0.
+- Snoop responses: take the last counted cycle before a fast snoop's response goes out in which D2H Rsp sent nothing
+  older of its class. From then on it sends an older fast response or a waiting turn in every counted cycle. The
+  older fast responses are those of other banks unanswered at the accept, at most ``k - n``, and those of the same
+  bank that left S3 after that cycle, which the bank term already covers once. The turns add at most one in 9.
+  Adding both to the bank term gives the fast bound of the interface specification. A waiting snoop needs at most 13
+  cycles in S0 per woken snoop of its bank (8 for the turn, one install and three for the tag half), and at most 9
+  counted cycles at D2H Rsp per waiting response ahead of it.
 
 Model checking
 --------------
