@@ -1053,17 +1053,17 @@ A snoop belongs to one of two classes:
 
 Each bank takes snoops ahead of every other operation, a new snoop ahead of
 a woken one. While a new snoop is offered to the bank, a woken snoop is
-taken only on its turn: once a woken snoop has been ready for 8 cycles
-without being taken, the next snoop slot goes to a woken snoop, and the
-count starts again from 0 when a woken snoop is taken. A new snoop lets the
-install of its own line go first, and an install that has waited while four
-snoops were taken goes next.
+taken only on its turn: once S0 has taken 8 new snoops while a woken snoop
+was ready, the next snoop slot goes to a woken snoop, and the count starts
+again from 0 when a woken snoop is taken. A new snoop lets the install of
+its own line go first, and an install that has waited while four snoops
+were taken goes next.
 
 D2H Rsp carries one response per cycle. It sends the oldest ready
 fast-class response first, by H2D Req order, and a waiting-class response
 only when no fast-class response is ready or on the waiting turn. The turn
-comes once a waiting-class response has been ready in 8 counted cycles
-without being sent, and it sends the oldest ready waiting-class response.
+comes once 8 fast-class responses have been sent while a waiting-class
+response was ready, and it sends the oldest ready waiting-class response.
 The count starts again from 0 when a waiting-class response is sent. A
 response offered and not taken is held until it is taken, whatever its
 class.
@@ -1078,11 +1078,11 @@ A fast-class snoop is answered within
   either of its own bank and not yet taken by S0, or in the fast class with
   no D2H Rsp transferred. ``n`` is the number of those in its own bank.
 - ``t`` is the number of woken snoops that S0 of its bank takes while it
-  waits there. There is at most one in any 9 cycles, so ``t`` is at most
-  ``1 + floor((n + floor(n / 4) + 4) / 8)``.
+  waits there. There is at most one per 8 new snoops taken, so ``t`` is at
+  most ``1 + floor(n / 8)``.
 - ``u`` is the number of waiting-class responses sent while its response
-  is ready. There is at most one in any 9 counted cycles, so ``u`` is at
-  most ``1 + floor((k - n) / 8)``.
+  is ready. There is at most one per 8 fast-class responses sent, so ``u``
+  is at most ``1 + floor((k - n) / 8)``.
 
 In its bank the snoop waits one cycle for each of the ``n`` snoops ahead of
 it and each of the ``t`` woken snoops, ``floor((n + t) / 4)`` cycles for the
@@ -1094,17 +1094,22 @@ turn one more. Parked snoops add nothing but the turns ``t`` and ``u``.
 With no other snoop ahead the bound is 13 cycles. It is at most 16 cycles
 when ``k`` is at most 3 and ``n`` at most 2, so a host that keeps no more
 than three snoops outstanding, not counting parked ones, gets every
-fast-class snoop answered within 16 cycles.
+fast-class snoop answered within 16 cycles. A turn falls due only after 8
+new snoops of one bank, or 8 fast-class responses, in a row. A host that
+keeps no more than five snoops outstanding, parked ones included, cannot
+supply them while D2H Rsp has a credit and is ready in every cycle, so
+``t`` and ``u`` are then 0 and the bound is at most 16 cycles.
 
-A waiting-class snoop is answered within ``26 + 13 w + 9 v`` cycles of its
+A waiting-class snoop is answered within ``35 + 22 w + 9 v`` cycles of its
 wake, where ``w`` is the number of woken snoops that S0 of its bank takes
 after its wake and before it, and ``v`` the number of waiting-class
 responses sent while its response is ready. The snoop is ready in S0 the
-cycle after its wake. There it waits at most 8 cycles for its turn, one for
-a waiting install and three for the tag-array half, so S0 takes it or one
-of the ``w`` within every 13 cycles. The four bank stages and the response
-stage follow, and at D2H Rsp each waiting turn takes at most 9 counted
-cycles. From its H2D Req the latency of a waiting-class snoop also contains
+cycle after its wake. Before each turn S0 takes at most 8 new snoops, at
+most 8 installs of their own lines, two installs that have waited while
+four snoops were taken, and waits at most three cycles for the tag-array
+half, so S0 takes it or one of the ``w`` within every 22 cycles. The four
+bank stages and the response stage follow, and at D2H Rsp each waiting
+turn takes at most 9 counted cycles. From its H2D Req the latency of a waiting-class snoop also contains
 the wait for the host's H2D Data and for the install, which the block does
 not bound.
 
