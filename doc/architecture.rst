@@ -578,15 +578,15 @@ Budgets
   cycle. Both are known issues.
 - Snoops: two cycles of H2D Rsp ordering, the bank queue, S0 to S3 and the response stage make 7 cycles. A fast
   snoop then waits one cycle per snoop ahead of it in its bank, one per four of those for installs, one for the
-  install of its own line, at most three for the tag-half hold, and one per woken snoop's turn (at most one in 9
-  cycles). S3 never stalls, because data-queue credits are taken in S0.
+  install of its own line, at most three for the tag-half hold, and one per woken snoop's turn (at most one per 8
+  new snoops taken). S3 never stalls, because data-queue credits are taken in S0.
 - Snoop responses: take the last counted cycle before a fast snoop's response goes out in which D2H Rsp sent nothing
   older of its class. From then on it sends an older fast response or a waiting turn in every counted cycle. The
   older fast responses are those of other banks unanswered at the accept, at most ``k - n``, and those of the same
-  bank that left S3 after that cycle, which the bank term already covers once. The turns add at most one in 9.
-  Adding both to the bank term gives the fast bound of the interface specification. A waiting snoop needs at most 13
-  cycles in S0 per woken snoop of its bank (8 for the turn, one install and three for the tag half), and at most 9
-  counted cycles at D2H Rsp per waiting response ahead of it.
+  bank that left S3 after that cycle, which the bank term already covers once. The turns add at most one per 8 fast
+  sends. Adding both to the bank term gives the fast bound of the interface specification. A woken snoop gets a
+  turn in S0 within 22 cycles (8 new snoops, up to 8 installs of their lines, two starved installs and the tag-half
+  hold), and a waiting response one at D2H Rsp within 9 counted cycles.
 
 Model checking
 --------------
