@@ -1108,10 +1108,20 @@ cycle after its wake. Before each turn S0 takes at most 8 new snoops, at
 most 8 installs of their own lines, two installs that have waited while
 four snoops were taken, and waits at most three cycles for the tag-array
 half, so S0 takes it or one of the ``w`` within every 22 cycles. The four
-bank stages and the response stage follow, and at D2H Rsp each waiting
-turn takes at most 9 counted cycles. From its H2D Req the latency of a waiting-class snoop also contains
-the wait for the host's H2D Data and for the install, which the block does
-not bound.
+bank stages and the response stage follow, and at D2H Rsp each waiting turn
+takes at most 9 counted cycles.
+
+From its H2D Req the latency of a waiting-class snoop also contains the
+wait for the host's H2D messages and for the install. Each bank installs
+its fills one at a time, oldest first by the transfer of the last of their
+GO and H2D Data, and S0 takes a waiting install after at most four snoops.
+With room in the bank's data queue, the install of a fill leaves S3 within
+``10 + 5 r`` cycles of the transfer of its last GO or H2D Data, where ``r``
+is the number of fills of the same bank whose last message transferred
+earlier and that are not yet installed. Until then a snoop whose lookup
+finds the GO parks, so the fill counts as pending for the whole window.
+Applying the message to its tracker takes at most 16 cycles (see
+`Credits`_), and the install is not part of that.
 
 Bogus
 -----
