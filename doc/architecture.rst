@@ -447,6 +447,11 @@ a fill for any length of time, so a number of any width can wrap past it, and be
 deeper. A pick that is not taken is held, so the offer stays stable, and an older response that arrives meanwhile
 goes out next. Only a missing D2H Rsp credit or ready holds an offer.
 
+A snoop that parks on a fill waits for its install. Each bank installs one fill at a time, picked round robin among
+the fills with their GO and data, and S0 takes an install after at most four snoops. Under a burst of fills and
+snoops in one bank the last install can come 40 cycles or more after its GO, which is longer than the window the
+interface specification gives. That window assumes an oldest-first install pick.
+
 A snoop decision in S3 and the issue of an evict request, or its pull commit, never fall in one cycle for the same
 write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.
 Bogus on pull data is the tracker's data-left flag.
