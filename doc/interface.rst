@@ -1082,7 +1082,7 @@ A fast-class snoop is answered within
   most ``1 + floor(n / 8)``.
 - ``u`` is the number of waiting-class responses sent while its response
   is ready. There is at most one per 8 fast-class responses sent, so ``u``
-  is at most ``1 + floor((k - n) / 8)``.
+  is at most ``1 + floor(k / 8)``.
 
 In its bank the snoop waits one cycle for each of the ``n`` snoops ahead of
 it and each of the ``t`` woken snoops, ``floor((n + t) / 4)`` cycles for the
