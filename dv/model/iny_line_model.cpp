@@ -130,8 +130,10 @@ bool LineContext::policy_ok(const LineState &state, int policy) const {
 bool host_rsp_accepted(const LineState &state, uint32_t opcode, uint32_t go) {
   using namespace h2d_rsp;
   if (!state.busy) return false;
-  if (opcode == GO_WritePull_Drop) return true;  // CleanEvict, or the illegal drop
   const uint32_t request = state.opcode;
+
+  // a Drop to any other request is illegal and leaves the tracker as it was
+  if (opcode == GO_WritePull_Drop) return request == CleanEvict;
 
   if (is_read_request(request)) {
     if (opcode != GO || state.go) return false;
@@ -252,12 +254,7 @@ bool apply(LineState &state, const LineEvent &event, const LineContext &context,
       const uint32_t request = state.opcode;
 
       if (event.opcode == GO_WritePull_Drop) {
-        if (request != CleanEvict && effect) effect->illegal_drop = true;
-        if (request == DirtyEvict && state.data_left != Tri::Yes && effect) {
-          effect->dirty_lost = true;
-        }
-        if (is_evict(request)) state.evict = false;
-        if (is_read_request(request)) state.may = kHoldI;
+        state.evict = false;
         state.busy = false;
         if (effect) effect->retired = true;
         break;

@@ -101,8 +101,6 @@ struct HostEffect {
   bool installed = false;  // read tracker installed
   bool go_err = false;
   bool pull_err = false;   // GO_ERR_WritePull
-  bool illegal_drop = false;
-  bool dirty_lost = false; // DirtyEvict dropped without its data having left
 };
 
 // Applies one event. Returns false, with the reason, when the event is not

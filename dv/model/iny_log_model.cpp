@@ -10,18 +10,20 @@ bool has_id(int cls) {
 
 }  // namespace
 
-void ErrorLogModel::event(int cls, uint64_t cycle, uint32_t id, bool id_is_uqid, uint64_t line) {
+void ErrorLogModel::event(int cls, uint64_t cycle, uint32_t id, bool id_is_uqid, uint64_t line, uint64_t order) {
   if (cls < 0 || cls >= kErrClasses) return;
   if (count_[cls] != kCountMax) ++count_[cls];
   status_ |= 1u << cls;
 
   // a corrected error needs no follow-up, so it never loads the record
   if (cls == err_class::EccCorrected) return;
-  const bool same_cycle_lower = valid_ && first_cycle_ == cycle && cls < first_;
-  if (valid_ && !same_cycle_lower) return;
+  const bool same_cycle = valid_ && first_cycle_ == cycle;
+  const bool wins = same_cycle && (cls < first_ || (cls == first_ && order < first_order_));
+  if (valid_ && !wins) return;
   valid_ = true;
   first_ = cls;
   first_cycle_ = cycle;
+  first_order_ = order;
   id_ = has_id(cls) ? id & 0xFFF : 0;
   uqid_ = has_id(cls) && id_is_uqid;
   line_ = cls == err_class::FlushError ? 0 : line;

@@ -37,8 +37,11 @@ struct LogRegisters {
 class ErrorLogModel {
  public:
   // One error event. id is a CQID or UQID, line the line address (byte address bits [51:6]) of the tracker,
-  // snoop or line concerned. Events of one cycle may come in any order.
-  void event(int cls, uint64_t cycle, uint32_t id = 0, bool id_is_uqid = false, uint64_t line = 0);
+  // snoop or line concerned. Events of one cycle may come in any order. Of several events of one class in one
+  // cycle the record takes the lowest order (see tie_order), and of two without an order the first given.
+  void event(int cls, uint64_t cycle, uint32_t id = 0, bool id_is_uqid = false, uint64_t line = 0,
+             uint64_t order = kNoOrder);
+  static constexpr uint64_t kNoOrder = ~0ull;
   void events(int cls, uint64_t count, uint64_t cycle);  // many events with no ID or address
 
   // APB writes
@@ -70,7 +73,11 @@ class ErrorLogModel {
   bool uqid_ = false;
   uint64_t line_ = 0;
   uint64_t first_cycle_ = 0;
+  uint64_t first_order_ = kNoOrder;
 };
+
+// Order of errors of one class in one cycle: the lower source wins, then the lower tracker.
+inline uint64_t tie_order(uint32_t source, uint32_t tracker) { return static_cast<uint64_t>(source) << 32 | tracker; }
 
 }  // namespace iny
 

@@ -540,12 +540,86 @@ std::vector<Case> legal_cases() {
                      t.flush_all();
                    }});
 
-  cases.push_back({"GO_WritePull_Drop on a DirtyEvict loses the line", nullptr, [](Bench &t) {
+  cases.push_back({"GO_WritePull_Drop on a DirtyEvict is dropped, GO_WritePull then pulls the line", nullptr,
+                   [](Bench &t) {
                      dirty_line(t, X, pattern(23));
                      t.req(d2h_req::DirtyEvict, kW0, X);
                      t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 30);
+                     t.data(30, X, pattern(23));
                      t.read_miss(2, 0, X, 1, go_state::S);
                      t.flush_all();
+                   }});
+
+  cases.push_back({"GO_WritePull_Drop on an ItoMWr and a WrInv, then their legal answers", nullptr, [](Bench &t) {
+                     t.aw(0, 3, X << 6, write_class::Strong);
+                     t.w(0, pattern(40));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 31);
+                     t.data(31, X, pattern(40));
+                     t.b(0, 3);
+                     t.aw(1, 4, Y << 6, write_class::Strong);
+                     t.w(1, pattern(41), 0xff00ff);
+                     t.req(d2h_req::WrInv, kW1, Y);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW1);
+                     t.hrsp(h2d_rsp::WritePull, kW1, 32);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW1);
+                     t.data(32, Y, pattern(41), 0xff00ff);
+                     t.go(kW1, go_state::I);
+                     t.b(1, 4);
+                     t.read_miss(2, 0, X, 1, go_state::S);
+                     t.read_miss(2, 0, Y, 2, go_state::S);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO_WritePull_Drop on a RdOwn, a RdAny and a CLFlush, then their legal answers", nullptr,
+                   [](Bench &t) {
+                     t.aw(0, 5, X << 6, write_class::Ownership);
+                     t.w(0, pattern(42), 0xffff);
+                     t.req(d2h_req::RdOwn, read_cqid(X, 3), X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, read_cqid(X, 3));
+                     t.go(read_cqid(X, 3), go_state::E);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, read_cqid(X, 3));
+                     t.hdata(read_cqid(X, 3), t.host(X));
+                     t.b(0, 5);
+                     Line merged = t.host(X);
+                     merge_line(merged, pattern(42), 0xffff);
+                     t.ar(1, 0, X << 6);
+                     t.r(1, 0, merged);
+                     t.ar(2, 1, Y << 6);
+                     t.req(d2h_req::RdAny, read_cqid(Y, 4), Y);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, read_cqid(Y, 4));
+                     t.go(read_cqid(Y, 4), go_state::S);
+                     t.hdata(read_cqid(Y, 4), t.host(Y));
+                     t.r(2, 1, t.host(Y));
+                     t.aw(3, 2, (Y + 8) << 6, write_class::Flush);
+                     t.w(3, pattern(43));
+                     t.req(d2h_req::CLFlush, kCqidClflushBase + 1, Y + 8);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kCqidClflushBase + 1);
+                     t.go(kCqidClflushBase + 1, go_state::I);
+                     t.b(3, 2);
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 33);
+                     t.data(33, X, merged);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"GO_WritePull_Drop on a weak write, CacheFlushed and a free CQID", nullptr, [](Bench &t) {
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW1);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, read_cqid(X, 9));
+                     t.aw(0, 6, X << 6, write_class::Weak);
+                     t.w(0, pattern(44));
+                     t.req(d2h_req::WOWrInvF, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.hrsp(h2d_rsp::Fast_GO_WritePull, kW0, 34);
+                     t.data(34, X, pattern(44));
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.hrsp(h2d_rsp::ExtCmp, kW0);
+                     t.b(0, 6);
+                     t.req(d2h_req::CacheFlushed, kCqidCacheFlushed, 0);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kCqidCacheFlushed);
+                     t.go(kCqidCacheFlushed, go_state::I);
                    }});
 
   cases.push_back({"DirtyEvict of a line dirtied by a write whose B is still owed", nullptr,
@@ -889,6 +963,28 @@ std::vector<Case> illegal_cases() {
                      t.hrsp(h2d_rsp::GO_WritePull, kW0, 12);
                      t.data(12, X, pattern(2), kAll, true);
                      t.flush_all();
+                   }});
+
+  cases.push_back({"illegal GO_WritePull_Drop retires a DirtyEvict", "is outstanding on the line", [](Bench &t) {
+                     dirty_line(t, X, pattern(45));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.req(d2h_req::RdAny, read_cqid(X, 1), X);
+                   }});
+
+  cases.push_back({"illegal GO_WritePull_Drop fails a strong write", "SLVERR write with no failed request", [](Bench &t) {
+                     t.aw(0, 3, X << 6, write_class::Strong);
+                     t.w(0, pattern(46));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, kW0);
+                     t.b(0, 3, axi_resp::SLVERR);
+                   }});
+
+  cases.push_back({"illegal GO_WritePull_Drop fails a read", "SLVERR read with no GO-Err", [](Bench &t) {
+                     t.ar(0, 1, X << 6);
+                     t.req(d2h_req::RdAny, read_cqid(X, 2), X);
+                     t.hrsp(h2d_rsp::GO_WritePull_Drop, read_cqid(X, 2));
+                     t.r(0, 1, Line{}, axi_resp::SLVERR);
                    }});
 
   const SbConfig evict_policy{false, 2, {0, 0, 0, 0}, 32};
@@ -1430,6 +1526,22 @@ int log_checks() {
     expect(again.addr_lo == static_cast<uint32_t>(0x99ull << 6), "ECC_UNCORRECTABLE records the line");
     expect(again.count[7] == 1 && again.count[3] == 1 && again.count[1] == 2, "counts take every event");
     expect(again.irq_status == (1u << 1 | 1u << 3 | 1u << 7), "IRQ_STATUS has a bit per class seen");
+  }
+  {
+    ErrorLogModel log;
+    log.event(err_class::IllegalMessage, 40, 300, false, 0x55, tie_order(1, 300));
+    log.event(err_class::IllegalMessage, 40, 12, false, 0x66, tie_order(0, 12));
+    log.event(err_class::IllegalMessage, 40, 5, false, 0x77, tie_order(1, 5));
+    const LogRegisters r = log.registers();
+    expect(r.first_class == (1u << 31 | 6u | 12u << 16) && r.addr_lo == static_cast<uint32_t>(0x66ull << 6),
+           "lowest source of one class and cycle is recorded");
+    log.clear_first();
+    log.event(err_class::Timeout, 50, 40, false, 0x10, tie_order(2, 40));
+    log.event(err_class::Timeout, 50, 17, false, 0x11, tie_order(2, 17));
+    log.event(err_class::Timeout, 51, 3, false, 0x12, tie_order(0, 3));
+    expect(log.registers().first_class == (1u << 31 | 7u | 17u << 16), "then the lowest tracker, in that cycle only");
+    expect(log.count(err_class::IllegalMessage) == 3 && log.count(err_class::Timeout) == 3,
+           "counts take every event of a tie");
   }
   {
     ErrorLogModel log;

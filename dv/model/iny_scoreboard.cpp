@@ -312,8 +312,7 @@ bool ScoreboardCore::read_error_allowed(const ReadBurst &burst, LineOp &op, cons
   }
 
   const bool aborted = burst.phase != Phase::Normal || burst.epoch != epoch_;
-  const bool dropped = mark_in(line, ErrorMark::Drop, from, to);
-  if (aborted || dropped || timeouts_in(from, to)) {
+  if (aborted || timeouts_in(from, to)) {
     if (zero(beat.data)) return true;
     *why = "SLVERR read data is not zero";
     return false;
@@ -548,8 +547,7 @@ bool ScoreboardCore::write_error_allowed(const WriteBurst &burst, uint64_t cycle
     bool failed = op->link_error;
     if (!(op->matched && !op->ambiguous && op->link_done)) {
       failed = failed || mark_in(line, ErrorMark::GoErrOwn, burst.accept, cycle) ||
-               mark_in(line, ErrorMark::PullErr, burst.accept, cycle) ||
-               mark_in(line, ErrorMark::Drop, burst.accept, cycle);
+               mark_in(line, ErrorMark::PullErr, burst.accept, cycle);
     }
     if (!failed) continue;
     if (line.write_tokens > 0) --line.write_tokens;

@@ -90,7 +90,7 @@ struct WriteBurst {
 
 // Marks on a line that can explain an error response
 struct ErrorMark {
-  enum Kind : uint8_t { GoErrRead, GoErrOwn, PullErr, Drop, Poison } kind;
+  enum Kind : uint8_t { GoErrRead, GoErrOwn, PullErr, Poison } kind;
   uint64_t cycle;
   Line data;
 };

@@ -276,8 +276,7 @@ void ScoreboardCore::h2d_rsp(const H2dRsp &message) {
 
   if (cqid == kCqidCacheFlushed) {
     Tracker &tracker = trackers_[cqid];
-    if (tracker.busy && ((message.opcode == GO && message.go_state == go_state::I) ||
-                         message.opcode == GO_WritePull_Drop)) {
+    if (tracker.busy && message.opcode == GO && message.go_state == go_state::I) {
       tracker.busy = false;
       flush_open_ = false;
     } else {
@@ -372,7 +371,7 @@ void ScoreboardCore::tracker_effect(uint32_t cqid, Tracker &tracker, const HostE
     }
   }
 
-  if (rsp && (rsp->opcode == h2d_rsp::ExtCmp || effect.pull_err || effect.illegal_drop) && op &&
+  if (rsp && (rsp->opcode == h2d_rsp::ExtCmp || effect.pull_err) && op &&
       (tracker.opcode == WOWrInv || tracker.opcode == WOWrInvF)) {
     for (auto &candidate : tracker.ops) {
       if (candidate->released) continue;
@@ -395,11 +394,6 @@ void ScoreboardCore::tracker_effect(uint32_t cqid, Tracker &tracker, const HostE
     rec.marks.push_back({ErrorMark::PullErr, cycle, Line{}});
     if (axi_side) ++rec.write_tokens;
   }
-  if (effect.illegal_drop) {
-    rec.marks.push_back({ErrorMark::Drop, cycle, Line{}});
-    if (axi_side && !is_read_request(tracker.opcode)) ++rec.write_tokens;
-  }
-  if (effect.dirty_lost) values_.barrier(tracker.line, host_value(tracker.line), cycle);
   if (effect.installed) {
     check_fill(tracker, cycle);
     if (op && op->kind == OpKind::Read) {
@@ -417,7 +411,7 @@ void ScoreboardCore::tracker_effect(uint32_t cqid, Tracker &tracker, const HostE
     if (tracker.opcode == WOWrInv || tracker.opcode == WOWrInvF) --weak_outstanding_;
     if (op) {
       op->link_done = true;
-      op->link_error = effect.go_err || effect.pull_err || effect.illegal_drop;
+      op->link_error = effect.go_err || effect.pull_err;
     }
   }
 }

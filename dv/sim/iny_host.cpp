@@ -554,10 +554,11 @@ void HostModel::abandon(uint32_t cqid, uint32_t uqid) {
   }
 }
 
-// The block retires whatever tracker holds the CQID of a GO_WritePull_Drop, legal or not, so a raw drop closes
-// the request and frees its line for the next one. A pull already sent still owes its data.
+// A raw GO_WritePull_Drop closes a CleanEvict and frees its line for the next request. For any other request it
+// is illegal, the block leaves the tracker as it was, and the request still takes its legal answer.
 void HostModel::retire_on_drop(uint32_t cqid) {
   if (cqid >= requests_.size() || !requests_[cqid].busy) return;
+  if (requests_[cqid].op != iny::d2h_req::CleanEvict) return;
   release(cqid);
 }
 
