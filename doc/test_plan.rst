@@ -373,6 +373,101 @@ several cycles and prints the offsets it reached.
        message is logged against the waiting read, and that read completes.
      - Illegal and late messages
 
+Illegal drops and first-error ties
+----------------------------------
+
+An illegal message leaves its tracker as it was. These tests check that a
+GO_WritePull_Drop changes nothing until the legal answer arrives, and which
+error ERR_FIRST keeps when several reach the log together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``drop_then_answer_1``, ``_2``
+     - GO_WritePull_Drop for a DirtyEvict (ahead of a strong write of its M
+       line), a WrInv, an ItoMWr and a RdOwn, twice each. For 400 cycles
+       after the drop there is no data, no new request for the line and no
+       AXI answer, and one ILLEGAL_DROP names the CQID and line. The held
+       legal answer then completes the write with OKAY. The pull data and
+       host memory hold the data written, and the RdOwn line, read back
+       and flushed, holds the fill merged with the write.
+     - Illegal and late messages, Pulls and D2H Data
+   * - ``drop_free_cqid_1``
+     - GO_WritePull_Drop and one other opcode for a free read CQID, an
+       unbound write CQID, a CLFlush CQID, CacheFlushed, a CQID above 324,
+       and the CQIDs of a read, a strong write, a weak write and a CLFlush
+       that have just retired. Each is one ILLEGAL_MESSAGE with its CQID
+       and address 0, and nothing is answered.
+     - Illegal and late messages, Error classes
+   * - ``err_first_tie_1``, ``_2``
+     - Two illegal messages accepted together: free CQIDs on both H2D Rsp
+       lanes (the lower CQID on either lane), an illegal drop for a held
+       RdAny and a free-CQID message on the other lane, both orders, and an
+       H2D Rsp with H2D Data. ERR_FIRST holds the message accepted first
+       (lane 0, then lane 1, then H2D Data), whatever the classes. Read
+       trackers of four banks, allocated with the ticks stopped, time out on
+       one tick: four TIMEOUT counts and one of them recorded.
+     - Error classes, Timeouts
+
+Write-tracker entries held by the banks
+---------------------------------------
+
+These tests drive from the ports the cases of design review rows R27 to R31
+and check every address and data word at the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``four_bank_writes_1``
+     - Twelve rounds in which the four banks each take a write tracker: a
+       read miss in a set of 16 M lines (DirtyEvict victim), a full weak
+       write (WOWrInvF), a full strong write (ItoMWr) and a flush write of
+       an M line (DirtyEvict, then CLFlush), the kinds rotating over banks
+       and ports and the read swept from 8 cycles before to 3 after the
+       writes. One request each, pull data and host memory equal to the
+       data written, one victim with its M data (R27).
+     - D2H requests per line operation, Victims
+   * - ``weak_cap_fence_1``
+     - Eight weak writes over the four banks and a strong descriptor on an
+       ordered ID, at WEAK_WRITE_CAP 1, 2 and 3 and with the cap written
+       from 3 to 1, 3 to 2 and 2 to 1 while the packets are held at the
+       host. Every write completes with OKAY, the descriptor's request
+       follows the last packet answer, and no weak request goes out with
+       more weak requests certainly open than the cap in force (R28).
+     - Ordered IDs, Resource rules
+   * - ``flush_idle_dirty_1``
+     - A whole-cache flush after ownership writes, read misses and weak
+       writes in every bank and 5,000 idle cycles, and a flush of 256 M
+       lines (16 ways of four sets in every bank). DONE without ERROR, one
+       CacheFlushed with CQID 324 and address 0 after the GO_WritePull of
+       every DirtyEvict, every M line evicted once with its data, no
+       message for clean lines, and every line a miss afterwards (R29).
+     - Whole-cache flush
+   * - ``idle_tick_writes_1``
+     - TIMEOUT_TICK 64, idles of 20,000, 1,361 and 50,000 cycles, then weak
+       and strong writes, full and partial, and a read miss with an M
+       victim in every bank. No error is logged, ORPHAN_COUNT stays 0, irq
+       stays low in every cycle and every operation completes with OKAY
+       (R30).
+     - Timeouts
+   * - ``weak_stream_reads_1``
+     - Four ports read 64 cached lines of one bank, first alone and then
+       beside full weak writes of fresh lines of that bank at
+       WEAK_WRITE_CAP 4. A bank looks up one operation per cycle and each
+       weak write takes one lookup, so the reads must keep at least their
+       rate alone less the weak requests per cycle less 0.05, and reach
+       0.90 lines per cycle alone. Every write completes and the cap holds
+       (R31).
+     - Snoop latency, Resource rules
+
 Tag pipeline unit tests
 =======================
 
@@ -553,18 +648,19 @@ specification.
        every snoop tracker is busy and H2D Req waits for credits.
      - Snoops, Credits
    * - ``illegal_drop_1``
-     - A full-line strong write answered GO_WritePull_Drop: SLVERR and one
-       ILLEGAL_DROP.
+     - A full-line strong write answered GO_WritePull_Drop ahead of its
+       GO_WritePull: one ILLEGAL_DROP, no B until the GO_WritePull, then
+       OKAY.
      - Illegal and late messages
    * - ``illegal_opcode_1``
      - H2D Rsp opcode 7 for a busy write tracker: dropped, one
        ILLEGAL_MESSAGE, and the write completes on its real answer.
      - Illegal and late messages
    * - ``illegal_drop_kinds_1``, ``_3``
-     - GO_WritePull_Drop in place of the answer to a WOWrInvF, a
-       DirtyEvict, a RdAny and a CLFlush: one ILLEGAL_DROP each with the
-       CQID and line, no data, SLVERR for the weak and flush writes, and a
-       new request for the line afterwards.
+     - GO_WritePull_Drop ahead of the answer to a WOWrInvF, a DirtyEvict,
+       a RdAny and a CLFlush: one ILLEGAL_DROP each with the CQID and line,
+       no message and no AXI answer for 200 cycles, then OKAY on the held
+       legal answer.
      - Illegal and late messages, Error classes
 
 Formal proofs

@@ -37,8 +37,9 @@ struct LogRegisters {
 class ErrorLogModel {
  public:
   // One error event. id is a CQID or UQID, line the line address (byte address bits [51:6]) of the tracker,
-  // snoop or line concerned. Events of one cycle may come in any order. Of several events of one class in one
-  // cycle the record takes the lowest order (see tie_order), and of two without an order the first given.
+  // snoop or line concerned, and cycle the cycle it reaches the log. Events of one cycle may come in any order.
+  // Of several events of one class in one cycle the record takes the lowest source (err_source), and of two
+  // without a source the first given.
   void event(int cls, uint64_t cycle, uint32_t id = 0, bool id_is_uqid = false, uint64_t line = 0,
              uint64_t order = kNoOrder);
   static constexpr uint64_t kNoOrder = ~0ull;
@@ -76,8 +77,21 @@ class ErrorLogModel {
   uint64_t first_order_ = kNoOrder;
 };
 
-// Order of errors of one class in one cycle: the lower source wins, then the lower tracker.
-inline uint64_t tie_order(uint32_t source, uint32_t tracker) { return static_cast<uint64_t>(source) << 32 | tracker; }
+// SOURCES (interface, Error classes)
+// From lowest to highest. Each source passes at most one event per cycle to the log.
+namespace err_source {
+enum : uint64_t {
+  DataBank0 = 0,  // data banks 0 to 3 follow in order
+  H2dInput = 4,
+  ReadTrackers = 5,
+  WriteTrackers = 6,
+  SnoopTrackers = 7,
+  WholeFlush = 8,
+  ClflushTrackers = 9,
+  CacheFlushed = 10,
+  Sweep0 = 11,  // recovery sweep of banks 0 to 3 follows in order
+};
+}
 
 }  // namespace iny
 

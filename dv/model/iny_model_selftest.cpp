@@ -1529,19 +1529,20 @@ int log_checks() {
   }
   {
     ErrorLogModel log;
-    log.event(err_class::IllegalMessage, 40, 300, false, 0x55, tie_order(1, 300));
-    log.event(err_class::IllegalMessage, 40, 12, false, 0x66, tie_order(0, 12));
-    log.event(err_class::IllegalMessage, 40, 5, false, 0x77, tie_order(1, 5));
+    log.event(err_class::IllegalMessage, 40, 300, false, 0x55, err_source::WriteTrackers);
+    log.event(err_class::IllegalMessage, 40, 12, false, 0x66, err_source::H2dInput);
+    log.event(err_class::IllegalMessage, 40, 5, false, 0x77, err_source::ClflushTrackers);
     const LogRegisters r = log.registers();
     expect(r.first_class == (1u << 31 | 6u | 12u << 16) && r.addr_lo == static_cast<uint32_t>(0x66ull << 6),
            "lowest source of one class and cycle is recorded");
     log.clear_first();
-    log.event(err_class::Timeout, 50, 40, false, 0x10, tie_order(2, 40));
-    log.event(err_class::Timeout, 50, 17, false, 0x11, tie_order(2, 17));
-    log.event(err_class::Timeout, 51, 3, false, 0x12, tie_order(0, 3));
-    expect(log.registers().first_class == (1u << 31 | 7u | 17u << 16), "then the lowest tracker, in that cycle only");
+    log.event(err_class::Timeout, 50, 40, false, 0x10, err_source::ClflushTrackers);
+    log.event(err_class::Timeout, 50, 17, false, 0x11, err_source::ReadTrackers);
+    log.event(err_class::Timeout, 51, 3, false, 0x12, err_source::H2dInput);
+    log.event(err_class::GoErr, 51, 3, false, 0x12, err_source::H2dInput);
+    expect(log.registers().first_class == (1u << 31 | 7u | 17u << 16), "the lowest source of the first cycle only");
     expect(log.count(err_class::IllegalMessage) == 3 && log.count(err_class::Timeout) == 3,
-           "counts take every event of a tie");
+           "counts take every event of one cycle");
   }
   {
     ErrorLogModel log;

@@ -82,19 +82,14 @@ bool body_snoop_trackers_full(Bench &b, Rng &) {
 }
 
 // ILLEGAL DROP
-// The host answers a full-line strong write (ItoMWr) with GO_WritePull_Drop in place of its GO_WritePull. The
-// write must complete with SLVERR and the drop must be logged once as ILLEGAL_DROP, and a read of the line
-// afterwards is checked by the scoreboard.
+// The host answers a full-line strong write (ItoMWr) with GO_WritePull_Drop ahead of its GO_WritePull. The drop
+// must be logged once as ILLEGAL_DROP and change nothing: no B and no data until the GO_WritePull, which then
+// completes the write with OKAY. A read of the line afterwards is checked by the scoreboard.
 bool body_illegal_drop(Bench &b, Rng &rng) {
   HostModel &h = b.host;
   AxiEngine &port = *b.engines[1];
   const uint64_t line = bank_line(13, 2, 9, 0);
 
-  HostFault pull;
-  pull.action = FaultAction::Drop;
-  pull.message = iny::h2d_rsp::GO_WritePull;
-  pull.count = 1;
-  h.add_fault(pull);
   int answers = 0, slverr = 0;
   port.on_b = [&](const AxiB &r) {
     ++answers;
@@ -102,6 +97,7 @@ bool body_illegal_drop(Bench &b, Rng &rng) {
   };
 
   const size_t from = h.events.size();
+  h.knobs.hold_answers = true;
   port.push(line_burst(rng, true, line, 1, 3, iny::write_class::Strong));
   const LinkEvent *request = nullptr;
   if (!b.run_until([&] { return (request = find_request(h, from, line)) != nullptr; }, 2000, "the ItoMWr"))
@@ -109,19 +105,22 @@ bool body_illegal_drop(Bench &b, Rng &rng) {
   if (request->opcode != iny::d2h_req::ItoMWr)
     errors().fail(b.cycle(), "directed", "full strong write sent opcode %u, not ItoMWr", request->opcode);
   const uint32_t cqid = request->id;
-  if (!b.run_until([&] { return h.faults_caught() >= 1; }, 2000, "the GO_WritePull")) return false;
+  b.run(16);
   h.send_raw_rsp(iny::h2d_rsp::GO_WritePull_Drop, cqid, iny::go_state::I, 0);
-  if (!b.run_until([&] { return answers >= 1; }, 2000, "the B response")) return false;
-  if (slverr != 1) errors().fail(b.cycle(), "directed", "write answered by an illegal drop did not get SLVERR");
+  b.run(300);
+  if (answers != 0) errors().fail(b.cycle(), "directed", "write answered after an illegal drop, before GO_WritePull");
 
   const uint32_t count = error_count(b, INY_ERR_ILLEGAL_DROP);
   if (count != 1)
     errors().fail(b.cycle(), "directed", "ERR_COUNT%d is %u after one illegal drop", INY_ERR_ILLEGAL_DROP, count);
-  printf("illegal drop: CQID %u answered GO_WritePull_Drop, B SLVERR, ERR_COUNT%d %u\n", cqid,
+  h.knobs.hold_answers = false;
+  h.release_answers(b.cycle());
+  if (!b.run_until([&] { return answers >= 1; }, 2000, "the B response")) return false;
+  if (slverr != 0) errors().fail(b.cycle(), "directed", "write completed by its GO_WritePull got SLVERR");
+  printf("illegal drop: CQID %u answered GO_WritePull_Drop, then GO_WritePull, B OKAY, ERR_COUNT%d %u\n", cqid,
          INY_ERR_ILLEGAL_DROP, count);
 
   // clear the log for the end-of-run register check
-  h.clear_faults();
   port.on_b = nullptr;
   if (!clear_log(b, INY_ERR_ILLEGAL_DROP)) return false;
 

@@ -15,6 +15,7 @@
 #include "iny_tag_directed.h"
 #include "iny_ver_directed.h"
 #include "iny_review_directed.h"
+#include "iny_round_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -566,6 +567,8 @@ void setup_spec_only(Context &, Bench &b) { setup_spec_directed(b); }
 
 void setup_ver_only(Context &, Bench &b) { setup_ver_directed(b); }
 
+void setup_round_only(Context &, Bench &b) { setup_round_directed(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -723,7 +726,8 @@ const std::vector<Scenario> &scenarios() {
        0, 0.0, nullptr, setup_spec_only, directed(body_write_stall_reads)},
       {"snoop_trackers_full", "snoops behind GOs whose data is held, more than there are snoop trackers", 0,
        0.0, nullptr, setup_directed_only, directed(body_snoop_trackers_full)},
-      {"illegal_drop", "a full-line strong write answered GO_WritePull_Drop", 0, 0.0, nullptr, setup_err_only,
+      {"illegal_drop", "a full-line strong write answered GO_WritePull_Drop ahead of GO_WritePull", 0, 0.0, nullptr,
+       setup_err_only,
        directed(body_illegal_drop)},
       {"illegal_opcode", "H2D Rsp opcode 7 for a busy write tracker", 0, 0.0, nullptr, setup_err_only,
        directed(body_illegal_opcode)},
@@ -735,7 +739,8 @@ const std::vector<Scenario> &scenarios() {
        nullptr, setup_ver_only, directed(body_park_chain_read)},
       {"snoop_own_hit", "snoops and a same-set miss around an ownership-write hit, and snoop behind snoop", 0, 0.0,
        nullptr, setup_ver_only, directed(body_snoop_own_hit)},
-      {"illegal_drop_kinds", "GO_WritePull_Drop answering a WOWrInvF, a DirtyEvict and a CLFlush", 0, 0.0, nullptr,
+      {"illegal_drop_kinds", "GO_WritePull_Drop ahead of the answer to a WOWrInvF, DirtyEvict, RdAny and CLFlush", 0,
+       0.0, nullptr,
        setup_ver_only, directed(body_illegal_drop_kinds)},
       {"link_down_fence", "link-down with a fenced descriptor and a full read port", 0, 0.0, nullptr, setup_spec_only, directed(body_link_down_fence)},
       {"ecc_count_once", "ECC errors read among hits of other banks on one port", 0, 0.0, nullptr, setup_spec_only, directed(body_ecc_count_once)},
@@ -743,6 +748,22 @@ const std::vector<Scenario> &scenarios() {
       {"weak_cap_wake", "weak writes at WEAK_WRITE_CAP, ExtCmp timing and orphaned cap holders", 0, 0.0, nullptr, setup_spec_only, directed(body_weak_cap_wake)},
       {"snoop_rsp_count", "one D2H Rsp per snoop: lone, back to back, tracker reuse, link-down", 0, 0.0, nullptr, setup_spec_only, directed(body_snoop_rsp_count)},
       {"read_tracker_after_hold", "bank 0 misses around an illegal message for a bank 1 read", 0, 0.0, nullptr, setup_spec_only, directed(body_read_tracker_after_hold)},
+      {"drop_then_answer", "GO_WritePull_Drop for a DirtyEvict, WrInv, ItoMWr and RdOwn, then the legal answer", 0,
+       0.0, nullptr, setup_round_only, directed(body_drop_then_answer)},
+      {"drop_free_cqid", "GO_WritePull_Drop and other H2D Rsp for free, retired and out-of-range CQIDs", 0, 0.0,
+       nullptr, setup_round_only, directed(body_drop_free_cqid)},
+      {"err_first_tie", "errors of one class in one cycle: two H2D Rsp lanes, timeouts on one tick", 0, 0.0,
+       nullptr, setup_round_only, directed(body_err_first_tie)},
+      {"four_bank_writes", "a victim, a WOWrInvF, an ItoMWr and a flush-hit DirtyEvict in four banks at once", 0,
+       0.0, nullptr, setup_round_only, directed(body_four_bank_writes)},
+      {"weak_cap_fence", "packets and an ordered descriptor at WEAK_WRITE_CAP 1 to 3, the cap lowered in flight", 0,
+       0.0, nullptr, setup_round_only, directed(body_weak_cap_fence)},
+      {"flush_idle_dirty", "whole-cache flush after idle traffic and with M lines in every bank", 0, 0.0, nullptr,
+       setup_round_only, directed(body_flush_idle_dirty)},
+      {"idle_tick_writes", "long idles at TIMEOUT_TICK 64, then writes and dirty victims in every bank", 0, 0.0,
+       nullptr, setup_round_only, directed(body_idle_tick_writes)},
+      {"weak_stream_reads", "reads of one bank beside weak writes streamed into it at the cap", 0, 0.0, nullptr,
+       setup_round_only, directed(body_weak_stream_reads)},
   };
   return table;
 }

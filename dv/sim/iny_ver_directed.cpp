@@ -206,8 +206,7 @@ struct Illegal {
   const char *what;
 };
 
-// Not allowed for a RdAny that has had no answer yet. GO_WritePull_Drop is left out, because it retires the
-// tracker as an illegal drop.
+// Not allowed for a RdAny that has had no answer yet. GO_WritePull_Drop is left out, because it logs ILLEGAL_DROP.
 const Illegal kReadIllegal[] = {
     {iny::h2d_rsp::ExtCmp, 0, "ExtCmp"},
     {iny::h2d_rsp::WritePull, 0, "WritePull"},
@@ -656,9 +655,9 @@ const char *drop_case_name(int c) {
 
 constexpr uint64_t kGroupDrop = 0x70;
 
-// One request of X held at the host and answered GO_WritePull_Drop instead. The drop must be logged once as
-// ILLEGAL_DROP with the CQID and line, no data may leave for it, the write it belongs to must complete with
-// SLVERR, and X must take a new request afterwards.
+// One request of X held at the host and answered GO_WritePull_Drop first. The drop must be logged once as
+// ILLEGAL_DROP with the CQID and line and must change nothing: no data leaves and nothing completes until the
+// held legal answer, which then completes the operation with OKAY.
 bool drop_round(Bench &b, Frame &f, Rng &rng, int round, int which) {
   HostModel &h = b.host;
   const uint64_t x = bank_line(kGroupDrop, round % 4, round % 64, 0);
@@ -701,34 +700,40 @@ bool drop_round(Bench &b, Frame &f, Rng &rng, int round, int which) {
   if (!b.run_until([&] { return rsp_for(h, drop_from, cqid) != nullptr; }, 200, "the GO_WritePull_Drop"))
     return false;
   f.log.event(err_class::IllegalDrop, rsp_for(h, drop_from, cqid)->cycle, cqid, false, x);
-  b.run(40);
+  b.run(200);
   expect_log(b, g_test, f.log, drop_case_name(which));
+  if (!events_of(h, drop_from, Link::D2hData, x).empty() || !events_of(h, drop_from, Link::D2hReq, x).empty())
+    FAIL(b, "%s: line 0x%llx sent a message after the GO_WritePull_Drop for CQID %u", drop_case_name(which),
+         static_cast<unsigned long long>(x), cqid);
+  const Op *early = f.probe.find(ops_from, which != kDropRead, x);
+  if (early && early->answered)
+    FAIL(b, "%s: the operation of line 0x%llx was answered before its legal answer", drop_case_name(which),
+         static_cast<unsigned long long>(x));
 
   release_all(b);
-  if (!b.run_until([&] { return all_idle(b); }, 20000, "the write after the drop")) return false;
+  if (!b.run_until([&] { return all_idle(b); }, 20000, "the legal answer after the drop")) return false;
   const Op *op = f.probe.find(ops_from, which != kDropRead, x);
-  if (which == kDropRead && (!op || !op->answered))
-    FAIL(b, "%s: the read of line 0x%llx not answered", drop_case_name(which), static_cast<unsigned long long>(x));
-  if (which != kDropEvict && which != kDropRead && (!op || !op->answered || op->resp != iny::axi_resp::SLVERR))
-    FAIL(b, "%s: the write of line 0x%llx %s, expected SLVERR", drop_case_name(which),
-         static_cast<unsigned long long>(x), op && op->answered ? "answered OKAY" : "not answered");
-  // only the ItoMWr behind a dropped DirtyEvict sends data
+  if (!op || !op->answered || op->resp != iny::axi_resp::OKAY)
+    FAIL(b, "%s: the operation of line 0x%llx %s, expected OKAY", drop_case_name(which),
+         static_cast<unsigned long long>(x), op && op->answered ? "answered SLVERR" : "not answered");
+  // the weak write and the DirtyEvict with the strong write behind it send their data once each
   const size_t pulls = events_of(h, drop_from, Link::D2hData, x, 0).size();
-  const size_t allowed = which == kDropEvict ? 1 : 0;
-  if (pulls != allowed)
+  const size_t expected = which == kDropEvict ? 2 : (which == kDropWeak ? 1 : 0);
+  if (pulls != expected)
     FAIL(b, "%s: %zu pull data messages for line 0x%llx after the drop, expected %zu", drop_case_name(which), pulls,
-         static_cast<unsigned long long>(x), allowed);
+         static_cast<unsigned long long>(x), expected);
   if (which == kDropEvict && events_of(h, from, Link::D2hReq, x, iny::d2h_req::ItoMWr).size() != 1)
     FAIL(b, "%s: the strong write of line 0x%llx sent %zu ItoMWr, expected one", drop_case_name(which),
          static_cast<unsigned long long>(x), events_of(h, from, Link::D2hReq, x, iny::d2h_req::ItoMWr).size());
 
-  // X takes a new request
+  // X is read again, a hit when the read installed it
   const size_t read_from = h.events.size();
   b.engines[(round + 1) % kPorts]->push(read_burst(x, 3));
   if (!b.run_until([&] { return all_idle(b); }, 20000, "the read after the drop")) return false;
-  if (events_of(h, read_from, Link::D2hReq, x, iny::d2h_req::RdAny).size() != 1)
-    FAIL(b, "%s: the read of line 0x%llx after the drop sent no RdAny", drop_case_name(which),
-         static_cast<unsigned long long>(x));
+  const size_t reads = events_of(h, read_from, Link::D2hReq, x, iny::d2h_req::RdAny).size();
+  if (reads != (which == kDropRead ? 0u : 1u))
+    FAIL(b, "%s: the read of line 0x%llx after the drop sent %zu RdAny", drop_case_name(which),
+         static_cast<unsigned long long>(x), reads);
   return !b.fatal();
 }
 
@@ -805,19 +810,14 @@ bool body_snoop_own_hit(Bench &b, Rng &rng) {
 }
 
 // ILLEGAL DROPS OF OTHER REQUESTS
-// GO_WritePull_Drop in place of the answer to a WOWrInvF, a DirtyEvict and a CLFlush. Each is logged once as
-// ILLEGAL_DROP with its CQID and line, no data leaves for it, the weak and flush writes complete with SLVERR, and
-// the line then takes a new request. For the DirtyEvict the strong write behind it still sends its ItoMWr, and the
-// scoreboard judges its answer and the lost line.
+// GO_WritePull_Drop ahead of the answer to a WOWrInvF, a DirtyEvict, a RdAny and a CLFlush. Each is logged once
+// as ILLEGAL_DROP with its CQID and line and leaves the tracker as it was, and the held legal answer then completes
+// the operation with OKAY. For the DirtyEvict the strong write behind it sends its ItoMWr afterwards.
 bool body_illegal_drop_kinds(Bench &b, Rng &rng) {
   Frame f;
   begin(b, f, "illegal_drop_kinds");
-  // A tracker left waiting by the drop stops the run, so the seed picks which of the last two goes first.
-  const bool flush_first = rng.chance(0.5);
   int round = 0;
-  for (int n = 0; n < kDropCases; ++n) {
-    int which = n;
-    if (flush_first && n >= kDropRead) which = n == kDropRead ? kDropFlush : kDropRead;
+  for (int which = 0; which < kDropCases; ++which) {
     for (int repeat = 0; repeat < 2; ++repeat)
       if (!drop_round(b, f, rng, round++, which)) return false;
   }
