@@ -467,6 +467,19 @@ and check every address and data word at the host.
        0.90 lines per cycle alone. Every write completes and the cap holds
        (R31).
      - Snoop latency, Resource rules
+   * - ``held_entry_cases_1``
+     - Weak writes to M and E lines at WEAK_WRITE_CAP 1 and 32 under each
+       clean victim policy, then 100 weak writes. A weak write behind a
+       held strong write of its line, then an ordered descriptor. Weak
+       bursts over the four banks from one port at caps 1 to 4. 400 weak
+       writes into one bank, then weak writes at cap 1. Ownership writes
+       that miss or hit S while ALLOC_EN changes every 5 cycles. 20
+       whole-cache flushes under a strong-write stream. 64 held strong
+       writes beside 12 read misses with M victims, and 17 held strong
+       writes of one bank beside 4 such misses in that bank, which must
+       complete while the writes stay held. Everything completes with OKAY
+       and the weak and strong data reach host memory.
+     - Resource rules, CQID map, Allocation disabled
 
 Tag pipeline unit tests
 =======================

@@ -887,6 +887,47 @@ constexpr int kStreamCap = 4;
 constexpr uint64_t kStreamWarm = 2000;
 constexpr uint64_t kStreamWindow = 6000;
 
+// CONTROL
+void set_ctrl(Bench &b, bool alloc_en, int policy) {
+  b.csr.alloc_en = alloc_en;
+  b.csr.clean_policy = policy;
+  const uint32_t ctrl = (alloc_en ? INY_CTRL_ALLOC_EN_MASK : 0) | (b.csr.rd_shared ? INY_CTRL_RD_SHARED_MASK : 0) |
+                        ((static_cast<uint32_t>(policy) << INY_CTRL_CLEAN_VICTIM_SHIFT) & INY_CTRL_CLEAN_VICTIM_MASK);
+  csr_write(b, INY_REG_CTRL, ctrl);
+  b.scoreboard.set_config(b.csr.sb(), b.cycle());
+  b.scoreboard.set_alloc_enable(alloc_en, b.cycle());
+}
+
+// HELD-ENTRY CASES
+constexpr uint64_t kGroupHeld = 0x100;
+
+// Pushes the bursts, waits for all of them, and checks OKAY and the host memory of the weak and strong writes.
+bool run_writes(Bench &b, Frame &f, const std::vector<std::pair<int, AxiBurst>> &bursts, const char *what,
+                uint64_t limit = 60000) {
+  HostModel &h = b.host;
+  const size_t ops_from = f.probe.ops.size();
+  std::map<uint64_t, Bytes> want;
+  for (const auto &entry : bursts) {
+    const AxiBurst &burst = entry.second;
+    if (burst.write && (burst.user == iny::write_class::Weak || burst.user == iny::write_class::Strong))
+      for (int n = 0; n <= burst.len; ++n) {
+        const uint64_t line = (burst.addr >> 6) + static_cast<uint64_t>(n);
+        Bytes value = want.count(line) ? want[line] : host_line(h, line);
+        for (int i = 0; i < kLineBytes; ++i)
+          if (burst.beats[n].strb >> i & 1) value[i] = burst.beats[n].data[i];
+        want[line] = value;
+      }
+    b.engines[entry.first]->push(burst);
+  }
+  if (!settle(b, limit, what)) {
+    FAIL(b, "%s: %zu of %zu operations answered", what, f.probe.answered(ops_from), bursts.size());
+    return false;
+  }
+  expect_okay(b, f, ops_from, what);
+  for (const auto &entry : want) expect_host(b, entry.first, entry.second, what);
+  return !b.fatal();
+}
+
 }  // namespace
 
 // SETUP
@@ -1226,5 +1267,236 @@ bool body_weak_stream_reads(Bench &b, Rng &rng) {
     FAIL(b, "reads of one bank reached %.3f lines per cycle beside weak writes, expected at least %.3f", mixed,
          expected);
   if (weak <= 0.0) FAIL(b, "no weak request went out in the measured window");
+  return wrap_up(b, f);
+}
+
+// HELD WRITE ENTRIES AT THEIR EDGES
+// Cases from the review of the bank-held write entries, at the ports. Weak writes to M and E lines at
+// WEAK_WRITE_CAP 1 and 32 under each clean victim policy, then 100 weak writes. A weak write behind a held strong
+// write of its line, then a descriptor on an ordered ID. Weak bursts that stride the four banks from one port at
+// caps 1 to 4. 400 weak writes into one bank at cap 2, then weak writes at cap 1. Ownership writes that miss or hit
+// S while ALLOC_EN changes every 5 cycles. Whole-cache flushes under a strong-write stream. 64 strong writes held
+// at the host beside 12 read misses with M victims, and 17 held strong writes of one bank beside 4 such misses in
+// that bank, which must complete while the writes stay held because 80 write trackers leave 63 free. Every
+// operation must complete with OKAY and every weak and strong write must reach host memory.
+bool body_held_entry_cases(Bench &b, Rng &rng) {
+  Frame f;
+  begin(b, f, "held_entry_cases");
+  HostModel &h = b.host;
+  uint64_t group = kGroupHeld;
+
+  // weak writes that evict first
+  for (int cap : {1, 32})
+    for (int policy = 0; policy < 3; ++policy) {
+      ++group;
+      set_weak_cap(b, cap);
+      set_ctrl(b, true, policy);
+      std::vector<std::pair<int, AxiBurst>> prep, weak, more;
+      for (int k = 0; k < 8; ++k) {
+        const uint64_t line = bank_line(group, k % 4, 10 + k, 0);
+        if (k < 4)
+          prep.push_back({k % kPorts, write_of(rng, line, static_cast<uint8_t>(k), iny::write_class::Ownership)});
+        else
+          prep.push_back({k % kPorts, read_burst(line, static_cast<uint8_t>(k))});
+        // host memory is current for the E lines only, so only they take partial writes
+        weak.push_back({(k + 1) % kPorts, write_of(rng, line, static_cast<uint8_t>(8 + k), iny::write_class::Weak,
+                                                   k >= 4 && (k & 1))});
+      }
+      for (int k = 0; k < 100; ++k)
+        more.push_back({k % kPorts, write_of(rng, bank_line(group, k % 4, 20 + k / 4 % 32, 1 + k / 128),
+                                             static_cast<uint8_t>(k % 16), iny::write_class::Weak, k % 5 == 0)});
+      const std::string name = "weak writes to M and E lines, cap " + std::to_string(cap) + ", CLEAN_VICTIM " +
+                               std::to_string(policy);
+      if (!run_writes(b, f, prep, name.c_str()) || !run_writes(b, f, weak, name.c_str()) ||
+          !run_writes(b, f, more, name.c_str()))
+        return false;
+    }
+  set_ctrl(b, true, 0);
+
+  // a weak write parked behind a strong write of its line, then an ordered descriptor
+  for (int cap : {1, 32})
+    for (int bank = 0; bank < 4; ++bank) {
+      ++group;
+      set_weak_cap(b, cap);
+      const int p = (bank + cap) % kPorts;
+      set_ordered(b, p, static_cast<uint16_t>(1u << kDescriptorId));
+      const uint64_t x = bank_line(group, bank, 12, 0);
+      const uint64_t descriptor = bank_line(group, (bank + 1) % 4, 13, 0);
+      const size_t from = h.events.size();
+      h.knobs.hold_writes = true;
+      const AxiBurst strong = write_of(rng, x, 1, iny::write_class::Strong);
+      b.engines[(p + 1) % kPorts]->push(strong);
+      if (!b.run_until([&] { return first_event(h, from, Link::D2hReq, x) != nullptr; }, 3000, "the strong write"))
+        return false;
+      const AxiBurst weak = write_of(rng, x, 2, iny::write_class::Weak, bank & 1);
+      const AxiBurst desc = write_of(rng, descriptor, kDescriptorId, iny::write_class::Strong);
+      Bytes want_x = write_value(write_value(host_line(h, x), strong), weak);
+      const Bytes want_d = write_value(host_line(h, descriptor), desc);
+      const size_t ops_from = f.probe.ops.size();
+      b.engines[p]->push(weak);
+      b.engines[p]->push(desc);
+      b.run(300);
+      release_all(b);
+      const std::string name = "weak write behind a strong write of its line, cap " + std::to_string(cap) +
+                               ", bank " + std::to_string(bank);
+      if (!settle(b, 20000, name.c_str())) return false;
+      expect_okay(b, f, ops_from, name.c_str());
+      const LinkEvent *weak_req = nullptr;
+      for (const LinkEvent *e : events_of(h, from, Link::D2hReq, x))
+        if (e->opcode == iny::d2h_req::WOWrInv || e->opcode == iny::d2h_req::WOWrInvF) weak_req = e;
+      const LinkEvent *desc_req = first_event(h, from, Link::D2hReq, descriptor);
+      const LinkEvent *ext = weak_req ? rsp_event(h, from, weak_req->id, iny::h2d_rsp::ExtCmp) : nullptr;
+      if (!weak_req || !desc_req || !ext || desc_req->cycle <= ext->cycle)
+        FAIL(b, "%s: the descriptor did not follow the weak write's ExtCmp", name.c_str());
+      expect_host(b, x, want_x, name.c_str());
+      expect_host(b, descriptor, want_d, name.c_str());
+      set_ordered(b, p, 0);
+    }
+
+  // weak bursts striding the four banks from one port
+  for (int cap = 1; cap <= 4; ++cap) {
+    ++group;
+    set_weak_cap(b, cap);
+    std::vector<std::pair<int, AxiBurst>> bursts;
+    for (int k = 0; k < 6; ++k) {
+      // 8 consecutive lines fall in all four banks, and a 16-line stride keeps each burst inside its 4 KiB page
+      AxiBurst burst = line_burst(rng, true, (group << 32) + 16 * static_cast<uint64_t>(k), 8,
+                                  static_cast<uint8_t>(k), iny::write_class::Weak);
+      bursts.push_back({cap % kPorts, burst});
+    }
+    const std::string name = "weak bursts over the four banks from one port, cap " + std::to_string(cap);
+    if (!run_writes(b, f, bursts, name.c_str())) return false;
+  }
+
+  // one bank, then the cap at 1
+  {
+    ++group;
+    set_weak_cap(b, 2);
+    const int bank = static_cast<int>(rng.below(4));
+    std::vector<std::pair<int, AxiBurst>> bursts;
+    for (int k = 0; k < 400; ++k)
+      bursts.push_back({k % kPorts, write_of(rng, bank_line(group, bank, k % 64, k / 64), static_cast<uint8_t>(k % 16),
+                                             iny::write_class::Weak, k % 7 == 0)});
+    if (!run_writes(b, f, bursts, "400 weak writes into one bank at cap 2", 200000)) return false;
+    set_weak_cap(b, 1);
+    bursts.clear();
+    for (int k = 0; k < 40; ++k)
+      bursts.push_back({k % kPorts, write_of(rng, bank_line(group, k % 4, k / 4, 8), static_cast<uint8_t>(k % 16),
+                                             iny::write_class::Weak)});
+    if (!run_writes(b, f, bursts, "weak writes at cap 1 after them")) return false;
+  }
+  set_weak_cap(b, 32);
+
+  // ownership writes while ALLOC_EN changes
+  for (int policy = 0; policy < 3; ++policy) {
+    ++group;
+    set_ctrl(b, true, policy);
+    h.knobs.go_s = 1.0;
+    std::vector<std::pair<int, AxiBurst>> reads;
+    for (int k = 0; k < 32; ++k) reads.push_back({k % kPorts, read_burst(bank_line(group, k % 4, k / 4, 0), 1)});
+    if (!run_writes(b, f, reads, "the S lines")) return false;
+    h.knobs.go_s = 0.0;
+    const size_t ops_from = f.probe.ops.size();
+    for (int k = 0; k < 64; ++k) {
+      const uint64_t line = bank_line(group, k % 4, (k / 4) % 8, k < 32 ? 0 : 1);
+      b.engines[k % kPorts]->push(write_of(rng, line, static_cast<uint8_t>(k % 16), iny::write_class::Ownership,
+                                           k % 3 == 0));
+    }
+    bool alloc = true;
+    const std::string name = "ownership writes with ALLOC_EN changing, CLEAN_VICTIM " + std::to_string(policy);
+    for (int n = 0; n < 4000 && !(all_idle(b) && n > 100) && !b.fatal(); n += 5) {
+      alloc = !alloc;
+      set_ctrl(b, alloc, policy);
+      b.run(5);
+    }
+    set_ctrl(b, true, policy);
+    if (!settle(b, 30000, name.c_str())) return false;
+    expect_okay(b, f, ops_from, name.c_str());
+  }
+  set_ctrl(b, true, 0);
+
+  // whole-cache flushes under a strong-write stream
+  {
+    ++group;
+    auto next = std::make_shared<int>(0);
+    for (int p = 0; p < 2; ++p)
+      b.engines[p]->refill = [&, next, p](AxiEngine &e, uint64_t) {
+        if (e.writes_queued() >= 2) return;
+        const int n = (*next)++;
+        e.push(write_of(e.rng(), bank_line(group, n % 4, n / 4 % 64, 2 + n / 256), static_cast<uint8_t>(n % 16),
+                        iny::write_class::Strong, n % 3 == 0));
+      };
+    int flushes = 0;
+    for (int k = 0; k < 20 && !b.fatal(); ++k) {
+      b.run(20 + rng.below(200));
+      csr_write(b, INY_REG_FLUSH_CTRL, INY_FLUSH_CTRL_START_MASK);
+      const uint64_t start = b.cycle();
+      while (!b.fatal()) {
+        const uint32_t status = csr_read(b, INY_REG_FLUSH_STATUS);
+        if (!(status & INY_FLUSH_STATUS_BUSY_MASK)) {
+          if (status & INY_FLUSH_STATUS_ERROR_MASK) FAIL(b, "flush %d under strong writes ended with ERROR", k);
+          break;
+        }
+        if (b.cycle() - start > 100000) {
+          FAIL(b, "flush %d under strong writes still busy", k);
+          return false;
+        }
+        b.run(8);
+      }
+      ++flushes;
+    }
+    for (int p = 0; p < 2; ++p) b.engines[p]->refill = nullptr;
+    if (!settle(b, 40000, "the strong-write stream")) return false;
+    printf("%s: %d whole-cache flushes under %d strong writes\n", g_test, flushes, *next);
+  }
+  // held strong writes beside read misses with M victims: 64 over the four banks with 3 victims in each, then 17
+  // in one bank with 4 victims there
+  for (int one_bank = 0; one_bank < 2; ++one_bank) {
+    ++group;
+    const int bank = static_cast<int>(rng.below(4));
+    const int writes = one_bank ? 17 : 64;
+    const int victims = one_bank ? 4 : 12;
+    std::vector<std::pair<int, AxiBurst>> prep;
+    for (int k = 0; k < (one_bank ? 16 : 64); ++k) {
+      const int set_bank = one_bank ? bank : k % 4;
+      prep.push_back({k % kPorts, write_of(rng, bank_line(group, set_bank, 30, one_bank ? k : k / 4),
+                                           static_cast<uint8_t>(k % 16), iny::write_class::Ownership)});
+    }
+    if (!run_writes(b, f, prep, "the M sets")) return false;
+    const size_t from = h.events.size();
+    const size_t ops_from = f.probe.ops.size();
+    h.knobs.hold_writes = true;
+    for (int k = 0; k < writes; ++k)
+      b.engines[k % kPorts]->push(write_of(rng, bank_line(group, one_bank ? bank : k % 4, 40 + k / 4, k % 4),
+                                           static_cast<uint8_t>(k % 16), iny::write_class::Strong));
+    if (!b.run_until([&] { return requests_of(h, from, iny::d2h_req::ItoMWr) >= static_cast<size_t>(writes); }, 6000,
+                     "the held strong writes"))
+      return false;
+    const size_t reads_from = f.probe.ops.size();
+    const size_t dirty_from = h.events.size();
+    for (int k = 0; k < victims; ++k)
+      b.engines[k % kPorts]->push(read_burst(bank_line(group, one_bank ? bank : k % 4, 30, 16 + (one_bank ? k : k / 4)),
+                                             static_cast<uint8_t>(k)));
+    const std::string name = std::to_string(victims) + " read misses with M victims beside " +
+                             std::to_string(writes) + " held strong writes" + (one_bank ? " of their bank" : "");
+    auto reads_done = [&] {
+      size_t done = 0;
+      for (size_t i = reads_from; i < f.probe.ops.size(); ++i)
+        done += !f.probe.ops[i].write && f.probe.ops[i].answered;
+      return done;
+    };
+    const uint64_t waited = b.cycle();
+    while (reads_done() < static_cast<size_t>(victims) && !b.fatal() && b.cycle() - waited < 6000) b.step();
+    if (reads_done() < static_cast<size_t>(victims))
+      FAIL(b, "%s: %zu reads answered after 6,000 cycles and %zu DirtyEvicts sent, with %d write trackers free by the "
+           "count of the specification",
+           name.c_str(), reads_done(), requests_of(h, dirty_from, iny::d2h_req::DirtyEvict), 80 - writes);
+    else
+      printf("%s: %s completed, %zu DirtyEvicts\n", g_test, name.c_str(),
+             requests_of(h, dirty_from, iny::d2h_req::DirtyEvict));
+    release_all(b);
+    if (!settle(b, 40000, "the held strong writes and the victims")) return false;
+    expect_okay(b, f, ops_from, name.c_str());
+  }
   return wrap_up(b, f);
 }

@@ -15,5 +15,6 @@ bool body_weak_cap_fence(Bench &b, Rng &rng);
 bool body_flush_idle_dirty(Bench &b, Rng &rng);
 bool body_idle_tick_writes(Bench &b, Rng &rng);
 bool body_weak_stream_reads(Bench &b, Rng &rng);
+bool body_held_entry_cases(Bench &b, Rng &rng);
 
 #endif

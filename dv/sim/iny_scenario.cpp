@@ -764,6 +764,8 @@ const std::vector<Scenario> &scenarios() {
        nullptr, setup_round_only, directed(body_idle_tick_writes)},
       {"weak_stream_reads", "reads of one bank beside weak writes streamed into it at the cap", 0, 0.0, nullptr,
        setup_round_only, directed(body_weak_stream_reads)},
+      {"held_entry_cases", "weak writes that evict, park or stride banks, ALLOC_EN changes, flushes under writes", 0,
+       0.0, nullptr, setup_round_only, directed(body_held_entry_cases)},
   };
   return table;
 }
