@@ -463,7 +463,7 @@ and check every address and data word at the host.
        beside full weak writes of fresh lines of that bank at
        WEAK_WRITE_CAP 4. A bank looks up one operation per cycle and each
        weak write takes one lookup, so the reads must keep at least their
-       rate alone less the weak requests per cycle less 0.05, and reach
+       rate alone less the weak requests per cycle less 0.02, and reach
        0.90 lines per cycle alone. Every write completes and the cap holds
        (R31).
      - Snoop latency, Resource rules

@@ -886,6 +886,7 @@ constexpr uint64_t kGroupStream = 0xF0;
 constexpr int kStreamCap = 4;
 constexpr uint64_t kStreamWarm = 2000;
 constexpr uint64_t kStreamWindow = 6000;
+constexpr double kStreamSpare = 0.02;  // lines per cycle left to the window edges
 
 // CONTROL
 void set_ctrl(Bench &b, bool alloc_en, int policy) {
@@ -1202,7 +1203,7 @@ bool body_idle_tick_writes(Bench &b, Rng &rng) {
 // while each also streams full weak writes of fresh lines of the same bank at WEAK_WRITE_CAP 4. A bank looks up
 // one operation per cycle, so four ports reading it alone reach close to one line per cycle, and each weak write
 // takes one lookup. The reads beside the writes must reach the rate alone less the weak requests per cycle, with
-// 0.05 of a line per cycle to spare. Every write completes with OKAY and the cap holds.
+// 0.02 of a line per cycle to spare, so a weak write may cost its bank no more than its own lookup. Every write completes with OKAY and the cap holds.
 bool body_weak_stream_reads(Bench &b, Rng &rng) {
   Frame f;
   begin(b, f, "weak_stream_reads");
@@ -1257,7 +1258,7 @@ bool body_weak_stream_reads(Bench &b, Rng &rng) {
   const int most = check_weak_cap(b, weak_requests(h, from), [](uint64_t) { return kStreamCap; }, "the streams");
   for (const auto &entry : written) expect_host(b, entry.first, entry.second, "the streams");
 
-  const double expected = alone - weak - 0.05;
+  const double expected = alone - weak - kStreamSpare;
   printf("%s: bank %d, reads %.3f lines per cycle alone, %.3f beside %.3f weak requests per cycle at "
          "WEAK_WRITE_CAP %d (at least %d busy at once, %zu writes), expected at least %.3f and 0.90 alone: %s\n",
          g_test, bank, alone, mixed, weak, kStreamCap, most, written.size(), expected,
