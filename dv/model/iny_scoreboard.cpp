@@ -77,7 +77,7 @@ void ScoreboardCore::error(uint64_t cycle, uint64_t line, const std::string &rea
 void ScoreboardCore::anomaly(uint64_t cycle, const std::string &text) {
   ++counters_.host_anomalies;
   if (log_ && anomalies_logged_++ < 5) {
-    fprintf(log_, "scoreboard: cycle %" PRIu64 " host message dropped by the block: %s\n", cycle,
+    fprintf(log_, "scoreboard: host message dropped by the block at cycle %" PRIu64 ": %s\n", cycle,
             text.c_str());
   }
 }
