@@ -309,8 +309,10 @@ Req credits at zero, so that write trackers wait without a CQID.
        sent once after the late answers.
      - Timeouts
    * - ``wr_timeout_bulk_1``
-     - Every write tracker times out on one tick, each answer within the
-       widened bound.
+     - 80 strong writes with every GO_WritePull dropped. The 76 that take
+       write trackers (each bank keeps one for its victims) time out on
+       one tick, each answer within the widened bound, and the other 4
+       wait for a tracker until link recovery fails them.
      - Timeouts
 
 Races at resource limits

@@ -21,6 +21,7 @@ constexpr uint32_t kNoCqid = 4095;
 constexpr uint64_t kTimeoutLatest = 16;   // plus 8 ticks
 constexpr uint64_t kBulkPerTracker = 2;   // per other write tracker timing out on the same tick
 constexpr uint64_t kAllocSlack = 64;      // from the last W handshake to the allocation of an idle bank
+constexpr int kVictimReserve = 4;        // write trackers the banks keep for their victims while one is free
 
 const char *g_test = "wb";
 
@@ -293,10 +294,11 @@ bool body_wr_cqids_held(Bench &b, Rng &rng) {
 }
 
 // BULK TIMEOUT
-// The host drops every GO_WritePull, and 80 strong writes fill every write tracker within one tick period.
-// All of them time out on one tick. Each answer must come within the bound that grows by two cycles per
-// other write tracker timing out on that tick. Trackers that never got a CQID have no D2H Req, so their
-// bound is counted from the last W handshake plus the allocation allowance of an idle bank.
+// The host drops every GO_WritePull, and 80 strong writes arrive within one tick period. Each bank keeps one write
+// tracker for its victims, so 76 writes take trackers and all of them time out on one tick, and the other 4 wait
+// for a tracker until link recovery fails them. Each timeout must come within the bound that grows by two cycles
+// per other write tracker timing out on that tick. Trackers that never got a CQID have no D2H Req, so their bound
+// is counted from the last W handshake plus the allocation allowance of an idle bank.
 bool body_wr_timeout_bulk(Bench &b, Rng &rng) {
   constexpr uint32_t kTick = 1024;
   HostModel &h = b.host;
@@ -325,19 +327,25 @@ bool body_wr_timeout_bulk(Bench &b, Rng &rng) {
                    4000, "every W beat"))
     return false;
 
-  if (!b.run_until([&] {
-        for (const Write &w : writes)
-          if (!nth_answer(mark, true, w.port, w.id, w.nth)) return false;
-        return true;
-      },
-                   9 * kTick + 4000, "every strong write to time out"))
+  constexpr int kTimingOut = kWrTrackers - kVictimReserve;
+  auto answered = [&] {
+    int n = 0;
+    for (const Write &w : writes) n += nth_answer(mark, true, w.port, w.id, w.nth) != nullptr;
+    return n;
+  };
+  if (!b.run_until([&] { return answered() >= kTimingOut; }, 9 * kTick + 4000,
+                   "every strong write holding a tracker to time out"))
     return false;
+  b.run(2 * kTick);
+  if (answered() != kTimingOut)
+    FAIL(b, "%d strong writes answered, expected the %d that hold write trackers", answered(), kTimingOut);
 
-  const uint64_t bound = 8 * kTick + kTimeoutLatest + kBulkPerTracker * (kWrTrackers - 1);
+  const uint64_t bound = 8 * kTick + kTimeoutLatest + kBulkPerTracker * (kTimingOut - 1);
   uint64_t first = ~0ull, last = 0;
   int bound_seen = 0;
   for (const Write &w : writes) {
     const Answer *a = nth_answer(mark, true, w.port, w.id, w.nth);
+    if (!a) continue;
     first = std::min(first, a->cycle);
     last = std::max(last, a->cycle);
     if (a->resp != iny::axi_resp::SLVERR) FAIL(b, "strong write whose pull was dropped answered resp %u", a->resp);
@@ -351,20 +359,26 @@ bool body_wr_timeout_bulk(Bench &b, Rng &rng) {
            static_cast<unsigned long long>(bound));
   }
   if (bound_seen != kWrCqids) FAIL(b, "%d strong writes sent a request, expected %d", bound_seen, kWrCqids);
-  printf("%s: %d timeouts answered from cycle %llu to %llu (%llu cycles apart)\n", g_test, kWrTrackers,
+  printf("%s: %d timeouts answered from cycle %llu to %llu (%llu cycles apart)\n", g_test, kTimingOut,
          static_cast<unsigned long long>(first), static_cast<unsigned long long>(last),
          static_cast<unsigned long long>(last - first));
 
   b.run(200);
   const uint32_t timeouts = csr_read(b, INY_REG_ERR_COUNT(INY_ERR_TIMEOUT));
-  if (timeouts != kWrTrackers) FAIL(b, "ERR_COUNT of TIMEOUT is %u, expected %d", timeouts, kWrTrackers);
+  if (timeouts != kTimingOut) FAIL(b, "ERR_COUNT of TIMEOUT is %u, expected %d", timeouts, kTimingOut);
   const uint32_t orphans = csr_read(b, INY_REG_ORPHAN_COUNT);
-  if (orphans != kWrTrackers) FAIL(b, "ORPHAN_COUNT is %u, expected %d", orphans, kWrTrackers);
+  if (orphans != kTimingOut) FAIL(b, "ORPHAN_COUNT is %u, expected %d", orphans, kTimingOut);
 
-  // Link recovery frees the orphans and their CQIDs.
+  // Link recovery frees the orphans and their CQIDs, and fails the writes still waiting for a tracker.
   h.clear_faults();
   if (!b.retrain_link(8) || !b.wait_recovery_done()) return false;
   if (csr_read(b, INY_REG_ORPHAN_COUNT) != 0) FAIL(b, "orphans left after link recovery");
   if (!b.run_until([&] { return all_idle(b); }, 20000, "the engines after recovery")) return false;
+  for (const Write &w : writes) {
+    const Answer *a = nth_answer(mark, true, w.port, w.id, w.nth);
+    if (!a || a->resp != iny::axi_resp::SLVERR)
+      FAIL(b, "strong write to line 0x%llx %s after the recovery", static_cast<unsigned long long>(w.line),
+           a ? "answered OKAY" : "not answered");
+  }
   return wrap_up(b);
 }
