@@ -13,7 +13,10 @@ rtl/chk/iny_snp_chk.sv
 rtl/chk/iny_tag_chk.sv
 rtl/chk/iny_tag_decide_chk.sv
 rtl/chk/iny_wb_chk.sv
+rtl/chk/iny_perf_pkg.sv
 rtl/chk/iny_perf_mon.sv
+rtl/chk/iny_perf_s0.sv
+rtl/chk/iny_perf_replay.sv
 rtl/chk/iny_snp_perf.sv
 rtl/chk/iny_cover_chk.sv
 rtl/chk/iny_prop_wb.sv

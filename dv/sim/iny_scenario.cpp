@@ -10,6 +10,7 @@
 #include "iny_err_directed.h"
 #include "iny_cov_directed.h"
 #include "iny_mutant_directed.h"
+#include "iny_perf.h"
 #include "iny_spec_directed.h"
 #include "iny_wb_directed.h"
 #include "iny_tag_directed.h"
@@ -874,6 +875,7 @@ int run_scenario(const SimOptions &options, int argc, char **argv) {
   if (options.timeout_tick >= 0) csr.timeout_tick = static_cast<uint32_t>(options.timeout_tick);
 
   Bench b(options, csr, argc, argv);
+  if (options.measure_bw) perf_watch(&b);
   host_latency(ctx, b);
   b.host.knobs.snoop_rate = ctx.snoop_rate;
   scenario->setup(ctx, b);
@@ -905,7 +907,11 @@ int run_scenario(const SimOptions &options, int argc, char **argv) {
   if (ok) b.check_csrs(b.resets > 0 || b.link_drops > 0);
   if (ok) b.final_check();
 
-  if (options.measure_bw && ctx.bw_target > 0) report_bandwidth(ctx, b);
+  if (options.measure_bw && ctx.bw_target > 0) {
+    report_bandwidth(ctx, b);
+    perf_report(stdout);
+  }
+  perf_watch(nullptr);
   if (options.verbose)
     for (const auto &engine : b.engines)
       printf("port %d: ar %llu aw %llu, AR waited %llu cycles, AW waited %llu, held by the read limit %llu, "
