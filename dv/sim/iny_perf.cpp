@@ -21,7 +21,7 @@ const char *const kSlots[] = {"read",          "ownership write", "weak write", 
                               "flush write",   "replay read",     "replay own",      "replay weak",
                               "replay strong", "replay flush",    "install",         "snoop",
                               "woken snoop",   "maintenance",     "idle",            "held, tag half",
-                              "held, data credit", "held, replay room", "held, write waits", "held, flush",
+                              "held, data credit", "held, replay room", "held, write needs", "held, flush",
                               "held, other"};
 constexpr int kNumSlots = sizeof(kSlots) / sizeof(kSlots[0]);
 constexpr int kSlotIdle = 14;
@@ -34,7 +34,7 @@ constexpr int kReadBusy = 1;
 
 const char *const kReplayClasses[] = {"ready",          "read tracker",   "write tracker",     "CLFlush tracker",
                                       "older op",       "free write trk", "next install",      "free CLFlush",
-                                      "free read trk",  "in flight",      "weak slot"};
+                                      "free read trk",  "in flight",      "weak write waits"};
 constexpr int kNumReplayClasses = sizeof(kReplayClasses) / sizeof(kReplayClasses[0]);
 
 const char *const kReturnClasses[] = {"line sent",        "later line, other ID ready", "later line",

@@ -34,7 +34,7 @@ package iny_perf_pkg;
     SLOT_HELD_TAG_HALF,
     SLOT_HELD_CREDIT,
     SLOT_HELD_REPLAY_ROOM,
-    SLOT_HELD_WRITE_ROOM,
+    SLOT_HELD_WRITE,
     SLOT_HELD_FLUSH,
     SLOT_HELD_OTHER,
     NumSlots

@@ -9,8 +9,8 @@ module iny_perf_replay
     input int unsigned                   bank,
     input logic        [ReplayDepth-1:0] valid,
     input logic        [ReplayDepth-1:0] inflight,
-    input logic        [ReplayDepth-1:0] weak_write,
-    input wait_e                         wait_kind [ReplayDepth],
+    input wait_e                         wait_kind[ReplayDepth],
+    input parked_op_t                    parked   [ReplayDepth],
 
     // S3 parks, new and again
     input leave_e    leave,
@@ -53,7 +53,8 @@ module iny_perf_replay
         if (valid[e]) begin
           held += 1;
           if (inflight[e]) class_sum[ReplayInflight] += 1;
-          else if (weak_write[e] && wait_kind[e] == WAIT_WT_FREE) class_sum[ReplayWeakWait] += 1;
+          else if (!parked[e].snoop && parked[e].kind == LOP_WR_WEAK && wait_kind[e] == WAIT_WT_FREE)
+            class_sum[ReplayWeakWait] += 1;
           else class_sum[int'(wait_kind[e])] += 1;
         end
       end
@@ -90,8 +91,8 @@ bind iny_tag_bank iny_perf_replay u_perf_replay (
     .bank       (Bank),
     .valid      (u_replay.valid),
     .inflight   (u_replay.inflight),
-    .weak_write (u_replay.weak_write),
     .wait_kind  (u_replay.wait_kind),
+    .parked     (u_replay.parked),
     .leave      (u_replay.leave),
     .leave_snoop(u_replay.leave_op.src == SRC_SNOOP),
     .leave_kind (u_replay.leave_op.kind),

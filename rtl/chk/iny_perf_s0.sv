@@ -18,7 +18,6 @@ module iny_perf_s0
     input logic     [NumBanks-1:0][NumOpLanes-1:0] port_ok,
     input logic     [NumBanks-1:0]                 credit_main,
     input logic     [NumBanks-1:0]                 axi_room,
-    input logic     [NumBanks-1:0]                 write_room,
     input logic     [NumBanks-1:0]                 tag_block,
     input logic     [NumBanks-1:0]                 tag_block_half,
     input logic     [NumBanks-1:0]                 flush_hold,
@@ -58,6 +57,8 @@ module iny_perf_s0
   longint return_count  [NumPorts] [NumReturnClasses];
   bit     was_open;
 
+  // A lane held with no tag-half, credit, room or flush reason waits for what its write needs: room for write
+  // waits in the replay buffer, or the bank's write entry and weak slot where those are claimed in S0.
   function automatic slot_e held_slot(int bank);
     logic lane_half;
     logic lane_write;
@@ -66,7 +67,7 @@ module iny_perf_s0
     for (int l = 0; l < NumOpLanes; l++) begin
       if (op_valid[bank][l]) begin
         if (tag_block[bank] && (op[bank][l].line[BankW] == tag_block_half[bank])) lane_half = 1'b1;
-        if (op[bank][l].kind inside {LOP_WR_WEAK, LOP_WR_STRONG}) lane_write = 1'b1;
+        else lane_write = 1'b1;
       end
     end
     if (op_valid[bank] == '0 && !install_valid[bank] && !snoop_valid[bank] && !maint_valid[bank] &&
@@ -77,7 +78,7 @@ module iny_perf_s0
     if (flush_hold[bank]) return SLOT_HELD_FLUSH;
     if (!axi_room[bank]) return SLOT_HELD_REPLAY_ROOM;
     if (lane_half) return SLOT_HELD_TAG_HALF;
-    if (lane_write && !write_room[bank]) return SLOT_HELD_WRITE_ROOM;
+    if (lane_write) return SLOT_HELD_WRITE;
     return SLOT_HELD_OTHER;
   endfunction
 
@@ -233,12 +234,6 @@ bind iny_dcoh iny_perf_s0 u_perf_s0 (
       u_tag.g_bank[2].u_bank.u_arb.axi_room,
       u_tag.g_bank[1].u_bank.u_arb.axi_room,
       u_tag.g_bank[0].u_bank.u_arb.axi_room
-    }),
-    .write_room({
-      u_tag.g_bank[3].u_bank.u_arb.write_room,
-      u_tag.g_bank[2].u_bank.u_arb.write_room,
-      u_tag.g_bank[1].u_bank.u_arb.write_room,
-      u_tag.g_bank[0].u_bank.u_arb.write_room
     }),
     .tag_block({
       u_tag.g_bank[3].u_bank.u_arb.tag_block,
