@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Builds every row of the mutant table on its own copy of rtl/ and runs the row's test against it.
+# Builds the rows of the mutant table into one copy of rtl/ behind a run-time selector, runs the row's test on
+# it with the row selected, and builds alone each row whose line cannot be guarded that way.
 set -u
 cd "$(dirname "$0")/.."
 
 missing=0
-for tool in verilator make g++ perl awk diff timeout; do
+for tool in verilator make g++ python3 awk diff timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "FAIL mutants: tool missing: $tool"
     missing=$((missing + 1))

@@ -7,9 +7,15 @@ root=$(pwd)
 
 table=dv/mutants/table.tsv
 out=obj/mutants
+shared=$out/shared
 limit=${MUTANT_TIMEOUT:-900}
 jobs=${MUTANT_JOBS:-2}
 most_waived=2
+
+usage() {
+  echo "usage: $0 [--alone] [ID...] | --recheck [ID...] | --base | --compare ID..."
+  exit 2
+}
 
 # MUTANT_JOBS_FILE, when set, holds the current job count and is read again before each row starts, so that a
 # caller running other work beside the rows can hand them more jobs later. MUTANT_JOBS stays the upper bound.
@@ -24,10 +30,12 @@ jobs_now() {
   echo "$now"
 }
 
-# The design is compiled without optimization in the mutant builds, because its compile costs far more than
-# the slower run. The harness objects, compiled once, keep -O1.
+# The design is compiled without optimization in a row's own build, because its compile costs far more than
+# the slower run. The shared build runs every row and the plain tests, so it keeps -O1. The harness objects,
+# compiled once, keep -O1 too.
 verilator_opt=${MUTANT_VERILATOR_OPT:--O2}
 design_opt=${MUTANT_DESIGN_OPT:--O0}
+shared_opt=${MUTANT_SHARED_OPT:--O1}
 common_opt=${MUTANT_COMMON_OPT:--O1}
 
 # The design, harness, model and test list come from one tree, the work tree unless MUTANT_SOURCE names
@@ -53,10 +61,22 @@ if [ -f "$known" ]; then
   done < "$known"
 fi
 
+mode=rows
+case ${1:-} in
+  --recheck | --base | --compare | --alone)
+    mode=${1#--}
+    shift
+    ;;
+  -*) usage ;;
+esac
+ids=("$@")
+[ "$mode" = compare ] && [ ${#ids[@]} -eq 0 ] && usage
+
 # BUILD
 # The harness, the model and the Verilator runtime see the design only through Viny_dcoh.h, which a one-line
-# mutant does not change. Their objects are compiled once and copied into every build whose Viny_dcoh.h
-# matches, and make skips them because the copies are newer than their sources.
+# mutant or the selector package does not change. Their objects are compiled once in the shared build and
+# copied into every own build whose Viny_dcoh.h matches, and make skips them because the copies are newer
+# than their sources.
 verilate() {
   timeout 1800 verilator --cc --exe --top-module iny_dcoh \
     --x-initial unique --x-assign unique --assert "$verilator_opt" -Wno-fatal \
@@ -70,26 +90,69 @@ compile() {
   timeout 1800 make -C vsim -f Viny_dcoh.mk -j "$1" OPT_FAST="$2" OPT_SLOW=-O0 OPT_GLOBAL="$2" "${@:3}"
 }
 
-build_common() {
-  local dir=$out/common
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r "$tree/rtl" "$dir/rtl"
-  (
-    cd "$dir" &&
-      verilate &&
-      objects=$(cd vsim && make -f Viny_dcoh.mk -pn 2>/dev/null |
-        sed -nE 's/^(VM_USER_CLASSES|VM_GLOBAL_FAST|VM_GLOBAL_SLOW) = (.*)$/\2/p' | tr ' ' '\n' |
-        sed -n 's/^\(.\+\)$/\1.o/p' | sort -u) &&
-      [ -n "$objects" ] &&
-      # shellcheck disable=SC2086
-      compile "$(jobs_now)" "$common_opt" $objects
-  ) > "$dir/build.log" 2>&1 || return 1
-  cp "$dir"/vsim/*.o "$dir/vsim/Viny_dcoh.h" "$dir/"
-  rm -rf "$dir/vsim" "$dir/rtl"
+harness_objects() {
+  (cd vsim && make -f Viny_dcoh.mk -pn 2>/dev/null |
+    sed -nE 's/^(VM_USER_CLASSES|VM_GLOBAL_FAST|VM_GLOBAL_SLOW) = (.*)$/\2/p' | tr ' ' '\n' |
+    sed -n 's/^\(.\+\)$/\1.o/p' | sort -u)
 }
 
-build() {
+generate() {
+  python3 dv/mutants/schemata.py --table "$table" --source "$tree" "$@"
+}
+
+# SHARED BUILD
+# Every row that can share it is put behind the +mutant selector in one copy of rtl/. A row whose guarded
+# line does not verilate is left out by name and the copy is generated again. An error that names no guarded
+# line leaves every row to its own build, so that the copy is the plain design.
+build_shared() {
+  local excludes=() log=$shared/build.log
+  local row_id row_mode number file line reason lines added any
+  while :; do
+    generate --out "$shared" schemata "${excludes[@]}" > "$out/schemata.log" || return 1
+    if (cd "$shared" && verilate) > "$log" 2>&1; then
+      break
+    fi
+    lines=$(sed -nE 's/^%Error[^:]*: (rtl\/[^:]+):([0-9]+):.*/\1:\2/p' "$log" | sort -u)
+    added=0
+    any=0
+    while IFS=$'\t' read -r row_id row_mode number file line reason; do
+      [ "$row_mode" = shared ] || continue
+      any=1
+      if grep -qxF "$file:$line" <<< "$lines"; then
+        excludes+=(--exclude "$row_id=guarded form does not verilate")
+        added=1
+      fi
+    done < "$shared/rows.tsv"
+    [ "$any" -eq 1 ] || return 1
+    if [ "$added" -eq 0 ]; then
+      grep -m5 '^%Error' "$log"
+      echo "run.sh: the shared copy does not verilate at a line of no row, so every row builds alone"
+      while IFS=$'\t' read -r row_id row_mode number file line reason; do
+        [ "$row_mode" = shared ] && excludes+=(--exclude "$row_id=shared copy does not verilate")
+      done < "$shared/rows.tsv"
+    fi
+  done
+
+  local objects object
+  objects=$(cd "$shared" && harness_objects)
+  [ -n "$objects" ] || return 1
+  # shellcheck disable=SC2086
+  (
+    cd "$shared" &&
+      compile "$(jobs_now)" "$common_opt" $objects &&
+      compile "$(jobs_now)" "$shared_opt"
+  ) >> "$log" 2>&1 || return 1
+  [ -x "$shared/iny_sim" ] || return 1
+  rm -rf "$out/common"
+  mkdir -p "$out/common"
+  cp "$shared/vsim/Viny_dcoh.h" "$out/common/"
+  for object in $objects; do
+    cp "$shared/vsim/$object" "$out/common/" || return 1
+  done
+  rm -rf "$shared/vsim"
+}
+
+build_alone() {
   local dir=$1
   (
     cd "$dir" &&
@@ -97,7 +160,7 @@ build() {
       if [ -f "$root/$out/common/Viny_dcoh.h" ] && cmp -s vsim/Viny_dcoh.h "$root/$out/common/Viny_dcoh.h"; then
         cp "$root/$out"/common/*.o vsim/ && touch vsim/*.o
       else
-        echo "run.sh: Viny_dcoh.h differs from the plain build's, compiling the harness too"
+        echo "run.sh: Viny_dcoh.h differs from the shared build's, compiling the harness too"
       fi &&
       compile 1 "$design_opt"
   ) > "$dir/build.log" 2>&1
@@ -114,31 +177,6 @@ with_plusarg() {
   esac
 }
 
-# UNMUTATED COPY
-# Every test named in the table must pass on the plain copy, or its kills mean nothing.
-if [ "${1:-}" = "--base" ]; then
-  dir=$out/base
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r "$tree/rtl" "$dir/rtl"
-  build "$dir" || { echo "run.sh: the unmutated copy does not build, see $dir/build.log"; exit 1; }
-  failed=0
-  while IFS= read -r test; do
-    log=$dir/$(echo "$test" | tr -c 'A-Za-z0-9_\n' '_').log
-    # shellcheck disable=SC2086
-    timeout "$limit" "$dir/iny_sim" $(with_plusarg "${test_args[$test]:-$test}") > "$log" 2>&1
-    rc=$?
-    if [ "$rc" -eq 0 ]; then
-      echo "base PASS $test"
-    else
-      echo "base FAIL $test (exit $rc, log $log)"
-      failed=$((failed + 1))
-    fi
-  done < <(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 7 { print $7 }' "$table" | sort -u)
-  [ "$failed" -eq 0 ]
-  exit
-fi
-
 # ONE MUTANT
 # Every outcome goes to the row's folder as a status word and a reason, never into the table.
 verdict() {
@@ -147,72 +185,82 @@ verdict() {
   echo "${3:-}" > "$dir/reason"
 }
 
-run_one() {
-  local id=$1 file=$2 old=$3 new=$4 test=$5
-  local dir=$out/$id
-  rm -rf "$dir"
-  mkdir -p "$dir"
-
+usable_test() {
+  local dir=$1 test=$2
   if [ -z "${test_args[$test]+x}" ]; then
     verdict "$dir" no-test "test $test is not in dv/tests/list.txt"
-    return
+    return 1
   fi
   if [ -n "${known_failure[$test]+x}" ]; then
     verdict "$dir" no-test "test $test fails on the plain design (dv/tests/known_failures.txt)"
-    return
+    return 1
   fi
-  if [ ! -f "$tree/$file" ]; then
-    verdict "$dir" not-applicable "$file no longer exists"
-    return
-  fi
-  cp -r "$tree/rtl" "$dir/rtl"
+}
 
-  # apply to the copy, refusing an old text that is not found exactly once
-  local found
-  found=$(OLD="$old" NEW="$new" perl -0777 -i -pe '
-    my $count = () = /\Q$ENV{OLD}\E/g;
-    if ($count == 1) { s/\Q$ENV{OLD}\E/$ENV{NEW}/; }
-    END { print STDERR "$count\n"; }' "$dir/$file" 2>&1 >/dev/null)
-  if [ "$found" = "0" ]; then
-    verdict "$dir" not-applicable "old text no longer found in $file"
+# The row's own copy of rtl/ with its one-line change, built on its own.
+run_alone() {
+  local id=$1 test=$2 dir=$3
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  usable_test "$dir" "$test" || return
+  local applied status reason
+  applied=$(generate --out "$dir" single "$id")
+  IFS=$'\t' read -r status reason <<< "$applied"
+  if [ "$status" != applied ]; then
+    verdict "$dir" not-applicable "${reason:-the row could not be applied}"
     return
   fi
-  if [ "$found" != "1" ]; then
-    verdict "$dir" not-applicable "old text found $found times in $file"
-    return
-  fi
-  diff -u "$tree/$file" "$dir/$file" > "$dir/mutant.diff"
+  diff -ru "$tree/rtl" "$dir/rtl" > "$dir/mutant.diff"
 
-  # build against the copy, with the harness and the model of the source tree
   local start=$SECONDS
-  if ! build "$dir"; then
+  if ! build_alone "$dir"; then
     verdict "$dir" no-build "build failed, see $dir/build.log"
     return
   fi
   echo $((SECONDS - start)) > "$dir/build.time"
+  run_test "$dir" "$dir/iny_sim" "$test"
+}
 
-  run_test "$id" "$test"
+# The shared build with the row's selector set.
+run_shared() {
+  local id=$1 test=$2 dir=$3
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  usable_test "$dir" "$test" || return
+  local file line
+  file=$(row_field "$id" 4)
+  line=$(row_field "$id" 5)
+  {
+    echo "--- $file:$line"
+    sed -n "${line}p" "$tree/$file"
+    echo "+++ $shared/$file:$line"
+    sed -n "${line}p" "$shared/$file"
+  } > "$dir/mutant.diff"
+  run_test "$dir" "$shared/iny_sim" "$test" "+mutant=$id"
 }
 
 # TEST AND VERDICT
 # Killed needs the harness's own verdict: an ERROR line (scoreboard, assertion, cycle watchdog) or FAIL.
-# A wall-clock time-out or a crash is no kill.
+# A wall-clock time-out or a crash is no kill. On the shared build the log must also show that the selector
+# took the row, or a survivor could be the plain design.
 run_test() {
-  local id=$1 test=$2
-  local dir=$out/$id
+  local dir=$1 bin=$2 test=$3 select=${4:-}
   local args
   args=$(with_plusarg "${test_args[$test]}")
+  [ -n "$select" ] && args="$args $select"
   echo "$args" > "$dir/test.args"
   local start=$SECONDS
   # shellcheck disable=SC2086
-  timeout "$limit" "$dir/iny_sim" $args > "$dir/test.log" 2>&1
+  timeout "$limit" "$bin" $args > "$dir/test.log" 2>&1
   local rc=$?
   echo "$rc" > "$dir/test.rc"
   echo $((SECONDS - start)) > "$dir/test.time"
 
   local first
   first=$(grep -m1 -E '^(ERROR|%Error|iny_sim: FAIL)' "$dir/test.log" | cut -c1-200)
-  if [ "$rc" -eq 0 ]; then
+  if [ -n "$select" ] && ! grep -qx "mutant: ${select#+mutant=} selected" "$dir/test.log"; then
+    verdict "$dir" crash "the shared build did not report the selected row"
+  elif [ "$rc" -eq 0 ]; then
     verdict "$dir" survived
   elif [ "$rc" -eq 124 ]; then
     verdict "$dir" timeout "no verdict within ${limit}s of wall clock"
@@ -223,65 +271,172 @@ run_test() {
   fi
 }
 
-run_row() {
-  local id=$1 file=$2 old=$3 new=$4 test=$5
-  if [ "$recheck" -eq 1 ]; then
-    if [ -x "$out/$id/iny_sim" ]; then
-      run_test "$id" "$test"
-    else
-      verdict "$out/$id" no-build "no binary to recheck"
-    fi
-  else
-    run_one "$id" "$file" "$old" "$new" "$test"
-  fi
-}
-
 # ROWS
-# With --recheck the kept binaries are run again without a rebuild, for a changed test or verdict rule.
-recheck=0
-if [ "${1:-}" = "--recheck" ]; then
-  recheck=1
-  shift
-fi
-ids=("$@")
 rows=()
 while IFS= read -r row; do
   rows+=("$row")
 done < <(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 7' "$table")
 
-selected=()
+declare -A row_of
 for row in "${rows[@]}"; do
-  id=${row%%$'\t'*}
-  if [ ${#ids[@]} -eq 0 ]; then
-    selected+=("$row")
-  else
-    for want in "${ids[@]}"; do
-      [ "$want" = "$id" ] && selected+=("$row")
-    done
-  fi
+  row_of[${row%%$'\t'*}]=$row
 done
+
+# field N of the shared build's line for a row: 2 mode, 3 number, 4 file, 5 line, 6 reason
+row_field() {
+  awk -F'\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$shared/rows.tsv"
+}
+
+selected=()
+if [ ${#ids[@]} -eq 0 ]; then
+  selected=("${rows[@]}")
+else
+  for want in "${ids[@]}"; do
+    [ -n "${row_of[$want]+x}" ] || { echo "run.sh: no row $want in $table"; exit 1; }
+    selected+=("${row_of[$want]}")
+  done
+fi
 [ ${#selected[@]} -gt 0 ] || { echo "run.sh: no row selected"; exit 1; }
 
 start=$SECONDS
-if [ "$recheck" -eq 0 ] && ! build_common; then
-  echo "run.sh: the harness objects do not build, see $out/common/build.log"
+if [ "$mode" != recheck ]; then
+  if ! build_shared; then
+    echo "run.sh: the shared build failed, see $shared/build.log"
+    echo "mutants: 0 passed, ${#selected[@]} failed"
+    exit 1
+  fi
+fi
+[ -f "$shared/rows.tsv" ] && [ -x "$shared/iny_sim" ] || {
+  echo "run.sh: no shared build in $shared"
   echo "mutants: 0 passed, ${#selected[@]} failed"
   exit 1
-fi
-echo "mutants: harness objects compiled in $((SECONDS - start))s"
+}
+cat "$out/schemata.log"
+echo "mutants: shared build in $((SECONDS - start))s"
 
-running=0
-for row in "${selected[@]}"; do
-  # split on a unit separator, because bash merges runs of tabs and would lose an empty waiver
+# PLAIN DESIGN
+# With no selector the shared build must pass the test of every selected row, or its kills mean nothing.
+plain=$out/plain
+rm -rf "$plain"
+mkdir -p "$plain"
+plain_tests=$(for row in "${selected[@]}"; do
   IFS=$'\x1f' read -r id file line old new class test waiver origin <<< "${row//$'\t'/$'\x1f'}"
+  [ -n "${test_args[$test]+x}" ] && [ -z "${known_failure[$test]+x}" ] && echo "$test"
+done | sort -u)
+running=0
+for test in $plain_tests; do
   while [ "$running" -ge "$(jobs_now)" ]; do
     wait -n
     running=$((running - 1))
   done
-  run_row "$id" "$file" "$old" "$new" "$test" &
+  mkdir -p "$plain/$test"
+  run_test "$plain/$test" "$shared/iny_sim" "$test" &
   running=$((running + 1))
 done
 wait
+plain_failed=0
+for test in $plain_tests; do
+  status=$(cat "$plain/$test/status" 2>/dev/null || echo crash)
+  if [ "$status" = survived ] && ! grep -q '^mutant: ' "$plain/$test/test.log"; then
+    echo "plain PASS $test ($(cat "$plain/$test/test.time")s)"
+  else
+    echo "plain FAIL $test: $status $(cat "$plain/$test/reason" 2>/dev/null) (log $plain/$test/test.log)"
+    plain_failed=$((plain_failed + 1))
+  fi
+done
+if [ "$plain_failed" -ne 0 ]; then
+  echo "run.sh: the shared build without a selector fails $plain_failed tests of the rows"
+  echo "mutants: 0 passed, ${#selected[@]} failed"
+  exit 1
+fi
+[ "$mode" = base ] && exit 0
+echo "mutants: plain tests passed on the shared build at $((SECONDS - start))s"
+
+# Rows with an own build start first, because they take longest.
+launch() {
+  while [ "$running" -ge "$(jobs_now)" ]; do
+    wait -n
+    running=$((running - 1))
+  done
+  "$@" &
+  running=$((running + 1))
+}
+
+running=0
+for pass in alone shared; do
+  for row in "${selected[@]}"; do
+    IFS=$'\x1f' read -r id file line old new class test waiver origin <<< "${row//$'\t'/$'\x1f'}"
+    how=$(row_field "$id" 2)
+    case $mode:$how in
+      recheck:alone)
+        [ "$pass" = alone ] || continue
+        if [ -x "$out/$id/iny_sim" ]; then
+          launch run_test "$out/$id" "$out/$id/iny_sim" "$test"
+        else
+          mkdir -p "$out/$id"
+          verdict "$out/$id" no-build "no binary to recheck"
+        fi
+        ;;
+      compare:shared)
+        [ "$pass" = alone ] && launch run_alone "$id" "$test" "$out/$id/own"
+        [ "$pass" = shared ] && launch run_shared "$id" "$test" "$out/$id/shared"
+        ;;
+      compare:*)
+        [ "$pass" = alone ] || continue
+        mkdir -p "$out/$id/shared"
+        verdict "$out/$id/shared" not-shared "$(row_field "$id" 6)"
+        ;;
+      alone:* | *:alone)
+        [ "$pass" = alone ] && launch run_alone "$id" "$test" "$out/$id"
+        ;;
+      *:shared)
+        [ "$pass" = shared ] && launch run_shared "$id" "$test" "$out/$id"
+        ;;
+      *)
+        [ "$pass" = alone ] || continue
+        mkdir -p "$out/$id"
+        verdict "$out/$id" not-applicable "$(row_field "$id" 6)"
+        ;;
+    esac
+  done
+done
+wait
+
+# COMPARISON
+# The shared build and the row's own build must agree on the verdict. The designs are the same cycle for
+# cycle, so the first error line is expected to match as well, and is printed for both.
+if [ "$mode" = compare ]; then
+  same=0
+  differ=0
+  declare -A side_status side_reason side_time
+  for row in "${selected[@]}"; do
+    IFS=$'\x1f' read -r id file line old new class test waiver origin <<< "${row//$'\t'/$'\x1f'}"
+    for side in shared own; do
+      side_status[$side]=$(cat "$out/$id/$side/status" 2>/dev/null || echo crash)
+      side_reason[$side]=$(cat "$out/$id/$side/reason" 2>/dev/null)
+      side_time[$side]=$(cat "$out/$id/$side/test.time" 2>/dev/null || echo "?")
+    done
+    for side in shared own; do
+      printf '%s %s %-6s %s after %ss%s\n' "$id" "$test" "$side" "${side_status[$side]}" "${side_time[$side]}" \
+        "${side_reason[$side]:+: ${side_reason[$side]}}"
+    done
+    if [ "${side_status[shared]}" = "${side_status[own]}" ] &&
+        { [ "${side_status[own]}" = killed ] || [ "${side_status[own]}" = survived ]; }; then
+      if [ "${side_reason[shared]}" = "${side_reason[own]}" ]; then
+        echo "SAME $id: ${side_status[own]}, same first error line"
+      else
+        echo "SAME $id: ${side_status[own]}, first error lines differ"
+      fi
+      same=$((same + 1))
+    else
+      echo "DIFFER $id: shared ${side_status[shared]}, own ${side_status[own]}"
+      differ=$((differ + 1))
+    fi
+  done
+  echo "compare: $same same, $differ differ, $((SECONDS - start))s"
+  [ "$differ" -eq 0 ]
+  exit
+fi
 
 # REPORT
 # A waived survivor passes. Every other outcome except a kill fails, so that the table gets fixed.
@@ -292,6 +447,7 @@ other=0
 passed=0
 failed=0
 waived=0
+alone=0
 for row in "${selected[@]}"; do
   IFS=$'\x1f' read -r id file line old new class test waiver origin <<< "${row//$'\t'/$'\x1f'}"
   dir=$out/$id
@@ -299,7 +455,12 @@ for row in "${selected[@]}"; do
   reason=$(cat "$dir/reason" 2>/dev/null)
   [ -n "$waiver" ] && waived=$((waived + 1))
   times=""
-  [ -f "$dir/build.time" ] && times=" build $(cat "$dir/build.time")s"
+  if [ -f "$dir/build.time" ]; then
+    times=" build $(cat "$dir/build.time")s"
+    alone=$((alone + 1))
+  elif [ -f "$dir/test.time" ]; then
+    times=" shared build"
+  fi
   [ -f "$dir/test.time" ] && times="$times run $(cat "$dir/test.time")s"
   case $status in
     killed)
@@ -329,13 +490,16 @@ for row in "${selected[@]}"; do
       ;;
   esac
 done
+while IFS=$'\t' read -r id how number file line reason; do
+  [ "$how" = alone ] && echo "note: $id builds alone: $reason"
+done < "$shared/rows.tsv"
 if [ "$waived" -gt "$most_waived" ]; then
   echo "run.sh: $waived rows waived, at most $most_waived allowed"
   failed=$((failed + 1))
 fi
 echo "mutants: $killed killed, $survived survived, $missing not applicable"
 [ "$other" -eq 0 ] || echo "mutants: $other with no verdict (build error, time-out, crash or unusable test)"
-echo "mutants: $((SECONDS - start))s for ${#selected[@]} rows, up to $jobs at a time"
+echo "mutants: $((SECONDS - start))s for ${#selected[@]} rows ($alone on their own build), up to $jobs at a time"
 echo "mutants: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
 exit
