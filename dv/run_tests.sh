@@ -78,11 +78,23 @@ report() {
   [ -n "$summary" ] && echo "$summary"
 }
 
+# ORDER
+# The tests that run for minutes start first, so that none of them is left running alone at the end. The
+# verdicts are still printed in list order.
+first=(illegal_storm_1 weak_cap_wake_1 evict_snoop_race_11 snoop_rsp_count_1 stream_rd_bw)
+order=()
+declare -A queued
+for name in "${first[@]}" "${names[@]}"; do
+  [ -n "${args[$name]+x}" ] && [ -z "${queued[$name]+x}" ] || continue
+  order+=("$name")
+  queued[$name]=1
+done
+
 passed=0
 failed=0
 known_failed=0
 running=0
-for name in "${names[@]}"; do
+for name in "${order[@]}"; do
   run_one "$name" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
