@@ -23,6 +23,14 @@ DV_COV_FLAGS       := --coverage-line --coverage-user
 TEST_COVERAGE ?= 0
 DV_SIM_FLAGS  := $(DV_VERILATOR_FLAGS) $(if $(filter 1,$(TEST_COVERAGE)),$(DV_COV_FLAGS))
 
+DV_SIM_CMD = verilator $(DV_SIM_FLAGS) $(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_OBJ_DIR) \
+	-CFLAGS "-std=c++17 -I$(abspath dv/sim) -I$(abspath $(DV_MODEL_DIR)) -I$(abspath sw)" \
+	-o $(abspath $(DV_SIM_BIN)) \
+	$(abspath $(DV_SIM_SRC)) $(abspath $(DV_MODEL_SRC))
+
+# user plus system seconds of the children, from the second line of the shell's times
+DV_CPU_OF = awk 'END { split($$1, user, "m"); split($$2, sys, "m"); printf "%d", user[1] * 60 + user[2] + sys[1] * 60 + sys[2] }'
+
 .PHONY: sim sim-test dv-flags-force
 
 sim: $(DV_SIM_BIN)
@@ -36,10 +44,11 @@ $(DV_SIM_BIN): $(DV_FILE_LISTS) $(DV_RTL_SRC) $(DV_SIM_SRC) $(DV_SIM_HDR) $(DV_M
 		$(DV_OBJ_DIR)/options.txt
 	@test -f $(DV_RTL_F) || { echo "dv.mk: missing $(DV_RTL_F)"; exit 1; }
 	@mkdir -p $(DV_OBJ_DIR) $(dir $(DV_SIM_BIN))
-	verilator $(DV_SIM_FLAGS) $(addprefix -f ,$(DV_FILE_LISTS)) --Mdir $(DV_OBJ_DIR) \
-		-CFLAGS "-std=c++17 -I$(abspath dv/sim) -I$(abspath $(DV_MODEL_DIR)) -I$(abspath sw)" \
-		-o $(abspath $(DV_SIM_BIN)) \
-		$(abspath $(DV_SIM_SRC)) $(abspath $(DV_MODEL_SRC))
+	@echo '$(DV_SIM_CMD)'
+	@start=$$SECONDS; $(DV_SIM_CMD); rc=$$?; times > $(DV_OBJ_DIR)/build.times; \
+		echo "dv.mk: $(DV_SIM_BIN) built in $$((SECONDS - start))s and $$($(DV_CPU_OF) $(DV_OBJ_DIR)/build.times)" \
+			"CPU-seconds"; \
+		exit $$rc
 
 sim-test: $(DV_SIM_BIN)
 	DV_SIM_BIN=$(DV_SIM_BIN) bash dv/run_tests.sh

@@ -18,6 +18,14 @@ if [ "${TEST_COVERAGE:-0}" = 1 ]; then
   top_env=(INY_COV_DIR="$cov/runs" DV_TEST_LOGS="$cov/logs" DV_TEST_TIMEOUT="${DV_TEST_TIMEOUT:-900}")
 fi
 
+# CPU-SECONDS
+# Each suite runs in a subshell that writes its children's user and system times when it ends, so that the
+# suite in the background is not counted in the one in the foreground.
+cpu_of() {
+  awk 'END { split($1, user, "m"); split($2, sys, "m");
+    printf "%d\n", user[1] * 60 + user[2] + sys[1] * 60 + sys[2] }' "$1"
+}
+
 tally_of() {
   local name=$1 log=$2
   local tally
@@ -35,14 +43,23 @@ tally_of() {
 run_suite() {
   local name=$1
   shift
-  "$@" 2>&1 | tee "obj/test/$name.log"
+  local start=$SECONDS
+  (
+    "$@" 2>&1 | tee "obj/test/$name.log"
+    times > "obj/test/$name.times"
+  )
+  echo "test: $name suite took $((SECONDS - start))s and $(cpu_of "obj/test/$name.times") CPU-seconds"
   tally_of "$name" "obj/test/$name.log"
 }
 
 # TAG UNIT BESIDE THE TOP LEVEL
 # The tag testbench build is mostly one large file, so it runs in the background while the top-level list
 # takes the other cores. Its log is printed when both are done.
-env "${tag_env[@]}" dv/unit/tag/run.sh > obj/test/tag_unit.log 2>&1 &
+tag_start=$SECONDS
+(
+  env "${tag_env[@]}" dv/unit/tag/run.sh > obj/test/tag_unit.log 2>&1
+  times > obj/test/tag_unit.times
+) &
 tag_pid=$!
 
 run_suite model make --no-print-directory model-selftest
@@ -50,6 +67,8 @@ run_suite top env "${top_env[@]}" bash dv/run_tests.sh
 
 wait "$tag_pid"
 cat obj/test/tag_unit.log
+echo "test: tag unit build and runs ended $((SECONDS - tag_start))s after they began and took" \
+  "$(cpu_of obj/test/tag_unit.times) CPU-seconds"
 tally_of tag_unit obj/test/tag_unit.log
 
 if [ "${TEST_COVERAGE:-0}" = 1 ]; then
