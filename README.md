@@ -47,7 +47,7 @@ Python 3. `make formal` also needs SymbiYosys with yices and bitwuzla.
 | `make elab` | Yosys reads both builds with the ASAP7 macro views and fails on any latch, loop, undriven or multiply driven net |
 | `make coverage` | a coverage-instrumented build of the harness and the tag unit testbench, the same tests again, then line, branch and cover-point figures; fails below 90% of lines or branches or on a cover point not hit. After `make test TEST_COVERAGE=1`, which runs the tests on the instrumented builds, it only merges and reports their counts |
 | `make formal` | the SymbiYosys proofs of `formal/` on the `INY_FORMAL` build (sby with yices, bitwuzla and abc); an undecided or failed proof fails |
-| `make mutants` | each row of `dv/mutants/table.tsv` on its own copy of `rtl/`, against the row's test |
+| `make mutants` | the rows of `dv/mutants/table.tsv` in one shared build of a copy of `rtl/`, each selected in turn and run against the row's test |
 | `make rumur` | the two Murphi models (installs the Debian package `rumur` if missing; outside CI) |
 | `make synth` | the full 1 MiB build through the OpenROAD flow's synthesis step for ASAP7, then OpenSTA at the slow corner at 425 MHz; prints cells, area, macros, worst slack and the 20 worst paths (outside CI, about 45 minutes) |
 | `make pnr` | the OpenROAD flow from synthesis to routing for each unit of the 256 KiB build alone (`syn/unit.mk`, `syn/unit.sdc`), OpenSTA at both corners, then one table row per unit (outside CI) |
@@ -57,18 +57,31 @@ Python 3. `make formal` also needs SymbiYosys with yices and bitwuzla.
 `.ci/run` installs the Debian build basics if a machine lacks them, checks the tools and runs the test command with
 `TEST_COVERAGE=1`, so that `make test` runs the tag unit testbench and the harness scenarios on the
 coverage-instrumented builds (assertions on), and `make coverage` then only merges and reports the counts of those
-runs. The mutant rows are built beside the test command from the start, each side with half the cores and half the
-free memory until the test command ends, and the rows then take the rest. Mutant kills count only if every earlier
-target passed. Each step prints its wall time and CPU-seconds. A mutant row compiles the design at `-O0` and links
-harness objects compiled once, and the tag testbench compiles its coroutine file at `-O0`.
+runs. `make mutants` runs beside the test command from the start. The test command gets one job per core and the
+mutant rows one per two cores, each side within half the free memory, and the rows take more jobs once the test
+command ends. Both sides are CPU-bound and end at different times, and the extra jobs keep every core busy until the
+later one ends. The top-level tests that run for minutes start first. Mutant kills count only if every earlier
+target passed. Each step prints its wall time and CPU-seconds, and `make test` prints them for the harness build and
+for each suite. The tag testbench compiles its coroutine file at `-O0`.
 
-The last run on a clean clone of this release, with an empty HOME, on the 8-core machine with one layout job
-beside it, passed 285 checks (lint 4, test 232, elab 2, coverage 3, formal 11, mutants 33) in 46 minutes: 35 for
-lint, test and elab (3,516 CPU-seconds, with four mutant builds beside it), 6 seconds for coverage, 42 seconds for
-formal (133 CPU-seconds), and the mutant rows ended 11 minutes after formal (9,548 CPU-seconds, about 290 a row).
-The whole run used 13,202 CPU-seconds by `/usr/bin/time`, against 11,450 on the previous release, whose test list
-was 18 tests shorter. The run is CPU-bound, so it scales with cores: a 2-core machine needs at least 110 minutes,
-close to the 120-minute limit. No 2-core run was made.
+`make mutants` puts the line of every row in one copy of `rtl/` under `obj/mutants/shared` behind a selector, as
+`(selected ? new : old)` in the assignment, condition or port connection that the row changes. The selector is a
+package variable of that copy only, set once at time zero from `+mutant=<id>`. The copy is built once, the test of
+every row runs on it with no row selected and must pass, and then each row's test runs with its row selected. A row
+whose line has no guarded form, or whose guarded line does not verilate, is built alone on its own copy as before.
+The shared build compiles the design at `-O1` and a row built alone at `-O0`, both with harness objects compiled
+once. A row whose old text is not at its line fails. `dv/mutants/run.sh --compare m05 m15 m31 m34` also builds the
+chosen rows alone and fails unless both builds give each row the same verdict. On this release the four rows (an
+assertion, a harness check, a bench time-out and the cycle watchdog) were killed at the same cycle with the same
+first error line on both builds.
+
+The last run on a clean clone of the previous release, with an empty HOME, on the 8-core machine with one layout job
+beside it, took 46 minutes and 13,202 CPU-seconds by `/usr/bin/time`, of which the 33 mutant rows took 9,548 on their
+own builds (about 290 a row). With two jobs on a shared machine, this release's mutant step took 724 CPU-seconds and
+11 minutes (one shared build, 12 plain tests and 31 rows, the other two failing because their old text had moved off
+its line). The other steps took 42 CPU-seconds for lint, 845 for the coverage harness build, 1,489 for the test
+suites (the tag unit build, the model self-test and the 116 scenarios), 75 for elab, 88 for formal and a few for
+coverage. The run is CPU-bound, so a 2-core machine should need about 30 to 40 minutes. No 2-core run was made.
 
 A single scenario runs as `obj/iny_sim --scenario evict_snoop_race --seed 11 --host-lat-ns 600 --snoop-rate 0.1
 --cycles 200000`, after `make obj/iny_sim`. A test that fails on a known issue is listed with its reason in
@@ -335,11 +348,11 @@ assertions in `rtl/chk/iny_prop_*.sv` in every simulation. `doc/test_plan.rst` l
 
 ### Mutants
 
-`make mutants` applies each row of `dv/mutants/table.tsv` to its own copy of `rtl/`, builds it and runs the row's
-test. The rows are deliberate test bugs: one-line faults drawn with `dv/mutants/draw.sh`, half of them in control
+`make mutants` applies each row of `dv/mutants/table.tsv` to a copy of `rtl/`, builds it and runs the row's test. The rows are deliberate test bugs: one-line faults drawn with `dv/mutants/draw.sh`, half of them in control
 logic, and three planted ones. Only the harness's own verdict kills a mutant (a scoreboard or assertion error, or the
 cycle watchdog). A survivor without a waiver in the table fails the target, and so do a build error, a wall-clock
-time-out and a row whose old text is gone. No row is waived. `.ci/run` runs `make mutants` after the test command.
+time-out and a row whose old text is gone or not at its line. No row is waived. `.ci/run` runs `make mutants` beside
+the test command.
 
 The mutant builds compile the design at `-O0` and reuse one `-O1` compile of the harness, model and Verilator
 runtime. ccache was tried on two rows in turn and served none of the second row's design objects from the first (only the
