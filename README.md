@@ -77,11 +77,14 @@ first error line on both builds.
 
 The last run on a clean clone of the previous release, with an empty HOME, on the 8-core machine with one layout job
 beside it, took 46 minutes and 13,202 CPU-seconds by `/usr/bin/time`, of which the 33 mutant rows took 9,548 on their
-own builds (about 290 a row). With two jobs on a shared machine, this release's mutant step took 724 CPU-seconds and
-11 minutes (one shared build, 12 plain tests and 31 rows, the other two failing because their old text had moved off
-its line). The other steps took 42 CPU-seconds for lint, 845 for the coverage harness build, 1,489 for the test
-suites (the tag unit build, the model self-test and the 116 scenarios), 75 for elab, 88 for formal and a few for
-coverage. The run is CPU-bound, so a 2-core machine should need about 30 to 40 minutes. No 2-core run was made.
+own builds (about 290 a row). A run of this release in the same way, on the machine shared with a synthesis run and
+other builds (load 20 to 43), took 44 minutes and 3,033 CPU-seconds. It passed 249 checks and failed 4, because a
+coverage exclusion and the rows p04 and m32 still name lines that had moved. The harness build took 1,068 CPU-seconds
+but 31 minutes of wall time, the top-level scenarios 762, the tag unit build and runs 244, formal 51, and the mutant
+step about 760 (it ended after 28 minutes, beside the test command). That run counted the mutant rows in the test
+command's CPU-seconds, which each step now measures on its own. With two jobs and less load the mutant step took 724
+CPU-seconds and 11 minutes. The run is CPU-bound, so a 2-core machine should need about 30 minutes. No 2-core run was
+made.
 
 A single scenario runs as `obj/iny_sim --scenario evict_snoop_race --seed 11 --host-lat-ns 600 --snoop-rate 0.1
 --cycles 200000`, after `make obj/iny_sim`. A test that fails on a known issue is listed with its reason in
