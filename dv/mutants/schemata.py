@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Applies mutant table rows to a copy of rtl/, one row alone or many behind a run-time selector."""
 
 import argparse
 import os
