@@ -332,7 +332,8 @@ model-checking runs of ``make rumur``.
      - A bank is held only while it has at most 16 free trackers. The free
        list is a FIFO with one push per cycle, and the line is read at most
        15 cycles after the check, so a tracker freed meanwhile cannot be
-       taken again before the read.
+       taken again before the read. The hold was later removed in favour of
+       a generation per read tracker (row F18).
      - ``illegal_storm_1``: 5,000 illegal messages over 10,000 cycles under
        streamed reads, which must keep completing.
    * - R24
@@ -424,3 +425,190 @@ model-checking runs of ``make rumur``.
      - ``rmw_snoop_latency`` sends partial ownership writes that hit M into
        every bank each cycle and measures the snoop latency against 16
        cycles.
+
+Held write-tracker entries, snoop classes and error decisions
+-------------------------------------------------------------
+
+The first full-build timing showed one chain of decisions across five units in a cycle: the write-tracker retire
+stage, the free pick with the weak-write cap, the round robin over the banks and every bank's S3 victim choice. We
+replaced the grant by entries that each bank holds ahead in registers, kept writes that need an entry at the head of
+their port lane, split snoops into a fast and a waiting class, and settled three open points of the specification
+(illegal drops, drops to free CQIDs and first-error ties). One reviewer read the plan of the change (rows R27 to
+R31), and a second one the concrete mechanism with the new decisions (rows F1 to F23).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - R27
+     - Every bank holds an entry and four banks allocate in one cycle for four write kinds. The allocation fields
+       sit in one-write-port register files, so one entry keeps its previous line and an ItoMWr goes out to the
+       wrong address.
+     - high
+     - The fields written at allocation are flops with one write port per bank, selected by an owner register per
+       entry that is set when the entry is refilled. An assertion checks one write per entry and cycle.
+     - ``four_bank_writes_1``, tag unit test ``alloc_four_banks``, the write-port assertion in ``iny_wb_chk``
+   * - R28
+     - WEAK_WRITE_CAP is 1 and the one weak slot goes to a bank with no weak write. A weak write to another bank
+       waits for ever, and so does the ordered descriptor behind it.
+     - high
+     - A slot is granted only to a bank that asks for one for an offered weak lane head or a woken weak write, and
+       goes back when none waits or when the cap is written.
+     - ``weak_cap_fence_1`` (caps 1 to 3, lines in every bank, cap lowered), tag unit test ``weak_caps``
+   * - R29
+     - The whole-cache flush waits for every write tracker to retire, and an entry held by a bank retires only
+       after S3 takes it, which the flush forbids. The flush never ends.
+     - high
+     - The flush and idle checks count only entries that hold a line. Held entries stay with their banks.
+     - ``flush_idle_dirty_1``, tag unit test ``r29_flush_held``
+   * - R30
+     - A bank holds an entry for a long idle time with a small TIMEOUT_TICK. The entry times out holding no line
+       and the write that takes it later fails at once.
+     - high
+     - Taking the entry in S3 is its allocation, and its age starts then.
+     - ``idle_tick_writes_1``, tag unit test ``r30_idle_timeout``
+   * - R31
+     - S0 issues two weak writes into a bank that holds one entry, and the second replays. Four ports streaming
+       weak writes into one bank fill its replay buffer and stop every AXI operation of the bank.
+     - medium
+     - S0 claims the entry and the slot for the write it issues and issues no other such write until the register
+       is refilled. A victim takes only the victim register. Writes that need an entry wait at their lane heads.
+     - ``weak_stream_reads_1``, tag unit test ``r31_weak_stream``, the assertion that a write reaches S3 only with
+       its claim
+   * - F1
+     - A claimed index is neither used nor returned when its write parks behind a flush hold, behind an older
+       parked operation or replays at once, so each flush loses entries until writes hang.
+     - high
+     - S3 returns the claim on every outcome that does not allocate it.
+     - ``held_entry_cases_1``, the assertion that a claim is resolved within 32 cycles
+   * - F2
+     - A weak write that evicts its line first uses its entry for the evict and keeps its slot, so at cap 1 every
+       later weak write hangs.
+     - high
+     - The weak write returns its slot in that S3 and asks again when woken.
+     - ``held_entry_cases_1``, the per-bank slot count assertion
+   * - F3
+     - A woken weak write never gets a slot, because only lane heads raise the slot request.
+     - high
+     - Woken weak writes raise the request as well.
+     - ``held_entry_cases_1``
+   * - F4
+     - A bank holds the only slot for a weak head that lacks its port's weak token, and the bank with the token
+       has no slot.
+     - high
+     - None needed: a port offers only the weak head that holds its token, and the slot request follows the offered
+       head.
+     - ``weak_cap_fence_1``
+   * - F5
+     - A registered slot request is granted twice, or a slot is returned in the cycle it is claimed, and the slot
+       count drifts.
+     - high
+     - The grant is made from the registered request and the bank's slot register, never to a bank that holds a
+       slot, and the bank drops its request in a grant cycle. No return in a claim cycle.
+     - the per-bank slot count assertion in ``iny_wb_chk``
+   * - F6
+     - A link abort meets a refill or a slot grant in one cycle, so one entry can sit in two banks.
+     - high
+     - No refill or grant is driven in the abort cycle or while the abort lasts, and the drop wins over every
+       claim, take and return of its cycle.
+     - ``link_down_mid_traffic_1``, the one-bank-per-entry assertion
+   * - F7
+     - With allocation disabled an ownership write goes out as ItoMWr or WrInv but claims no entry, and replays for
+       ever.
+     - high
+     - Such a write claims like a strong write, with the ALLOC_EN value it saw in S0 carried through the pipeline.
+     - ``held_entry_cases_1``
+   * - F8
+     - Entries partitioned by bank let weak writes take all of one bank's entries.
+     - high
+     - Entries are shared by all banks (the partition also dropped ``stream_rd`` below 92% on one seed and failed
+       ``write_stall_reads_1``).
+     - ``write_stall_reads_1``, ``held_entry_cases_1``
+   * - F9
+     - With registered arbiter inputs a DirtyEvict is issued in the cycle a snoop cancels it.
+     - high
+     - The same-cycle snoop still masks the request offer and the pull commit after the arbiter.
+     - ``evict_snoop_race_11``, the Bogus property of ``make formal``
+   * - F10
+     - A retire picked from a registered abort answers OKAY in the first recovery cycle.
+     - medium
+     - The retire takes its SLVERR from the live link state.
+     - ``link_down_mid_traffic_1``
+   * - F11
+     - A cap lowered with slots out lets up to four more weak writes allocate after the write.
+     - medium
+     - The specification states from which cycle a cap write applies, and a slot is not claimed once a recall is
+       seen.
+     - ``weak_cap_fence_1``
+   * - F12
+     - With few free entries the write register takes every refill and victims of its bank starve.
+     - medium
+     - The victim register is refilled first, the write register only while a write waits for it, and an idle
+       write entry goes back.
+     - ``write_stall_reads_1``, ``mixed_bw``
+   * - F13
+     - The 8-cycle turns of the waiting class run through D2H Rsp stalls and are missing from the fast bound.
+     - medium
+     - The turns are counted in fast sends and new snoops taken, and the fast bound carries a turn term.
+     - the turn assertions in ``iny_snp_chk``, the harness bound checks
+   * - F14
+     - A snoop that replays at once after its write tracker retires drops into the waiting class.
+     - medium
+     - None needed: a snoop parks only on a read tracker whose GO has arrived, which retires only at its own
+       install, so no snoop replays at once.
+     - tag unit tests ``r2_retire_window_snoop_s1`` to ``_s3``
+   * - F15
+     - A tracker left as it was after an illegal Drop never completes with timeouts off.
+     - high
+     - None in the design: the decision stands, and the specification states that such a tracker waits for a legal
+       answer, a timeout, a link-down or a reset.
+     - ``drop_then_answer_1`` and ``_2``
+   * - F16
+     - Three places of the specification still described the old Drop rule.
+     - low
+     - Rewritten, with every request kind named.
+     - ``illegal_drop_kinds_1`` and ``_3``
+   * - F17
+     - "Lowest source" for ERR_FIRST ties could not be checked, because sources were not numbered.
+     - medium
+     - The specification numbers the sources and orders the H2D input's events by acceptance. The order of
+       several events of one source stays unspecified (listed).
+     - ``err_first_tie_1`` and ``_2``
+   * - F18
+     - The line logged for an illegal message to a busy read tracker reallocated in the window was not
+       predictable.
+     - low
+     - A two-bit generation per read tracker, advanced on the edge that sets it busy. The specification gives the
+       window in which the line or LINE_UNKNOWN may be logged.
+     - ``illegal_storm_1``, ``illegal_busy_read_1`` to ``_3``
+   * - F19
+     - A read registered in the setup phase returned values from before a write's effect.
+     - medium
+     - The read data is taken from the registers' next values.
+     - ``apb_registers_1``
+   * - F20
+     - A read whose setup phase fell in reset completed with reset data.
+     - medium
+     - Such a transfer gets one wait state.
+     - ``reset_first_access_1``
+   * - F21
+     - Entries held by banks come out of the tracker budget.
+     - low
+     - The budget in the architecture notes counts them.
+     - ``mixed_bw`` prints write-tracker occupancy
+   * - F22
+     - The CLFlush grant is still a cross-bank decision in S3.
+     - medium
+     - None: the grant is made from the banks' registered S2 requests and registered tracker flags, so a bank's S3
+       depends only on the previous cycle's state of other banks.
+     - ``make synth`` path report
+   * - F23
+     - A victim taken in the cycle after its refill has no owner select known a cycle ahead.
+     - medium
+     - The owner register is set on the refill edge.
+     - ``write_stall_reads_1``, the R27 write assertion
