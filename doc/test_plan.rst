@@ -124,6 +124,23 @@ Snoops and races
      - Fills of one set snooped at their GO, beside snoops of cached lines
        of the set (design review R16).
      - Snoop latency
+   * - ``snoop_wake_burst_1``
+     - 32 snoops, eight per bank, parked on fills whose H2D Data the host
+       holds, woken within about 40 cycles while new snoops of cached lines
+       arrive one per cycle. Each parked snoop is answered after its data
+       and is judged in the waiting class.
+     - Snoop latency
+   * - ``snoop_wait_turn_1``
+     - A new snoop of bank 0 in every cycle while three rounds of eight
+       snoops of the bank wake from their fills. Each woken snoop is
+       answered within its waiting bound and before the new snoops stop.
+     - Snoop latency
+   * - ``snoop_rsp_credits_1``
+     - D2H Rsp credits withheld for 300 cycles with fast and parked snoops
+       queued, then ``d2h_rsp_ready`` held low, then random ready with late
+       credit returns. Once credits return, fast-class responses leave
+       oldest first.
+     - Snoop latency
    * - ``park_chain_read_1``, ``_2``
      - A read of a line 0 to 4 cycles behind a write parked on the
        DirtyEvict of that line, and a read from 2 cycles before to 14

@@ -9,6 +9,7 @@
 #include "iny_log_model.h"
 #include "iny_ref_model.h"
 #include "iny_scoreboard.h"
+#include "iny_snoop_bound.h"
 
 using namespace iny;
 
@@ -1463,14 +1464,87 @@ int log_checks() {
   return failures;
 }
 
+// SNOOP LATENCY BOUNDS
+// Classes and bounds of the snoop latency section for hand-built port histories.
+int snoop_bound_checks() {
+  int failures = 0;
+  auto expect = [&failures](bool ok, const char *what) {
+    if (!ok) {
+      ++failures;
+      printf("FAIL snoop bound: %s\n", what);
+    }
+  };
+  RspClock clock;
+  for (uint64_t c = 0; c < 1000; ++c) clock.sample(c, c < 40 || c >= 50);
+  expect(clock.counted(0, 100) == 88, "cycles without a credit and the one after them do not count");
+
+  auto snoop = [](uint64_t line, uint64_t accept, uint64_t valid, uint32_t answer = d2h_rsp::RspIHitI) {
+    SnoopRecord r;
+    r.line = line;
+    r.bank = bank_of(line);
+    r.accept = accept;
+    r.first_valid = valid;
+    r.sent = valid;
+    r.answer = answer;
+    r.answered = true;
+    return r;
+  };
+  auto fill = [](uint64_t line, uint64_t request, uint64_t go, uint64_t data, uint32_t state = go_state::E) {
+    FillRecord f;
+    f.line = line;
+    f.request = request;
+    f.go = go;
+    f.go_state = state;
+    f.data = data;
+    return f;
+  };
+  const uint64_t x = 0x1000, y = 0x2000;
+  {
+    const auto on_time = judge_snoops({snoop(x, 200, 211)}, {}, clock);
+    const auto late = judge_snoops({snoop(x, 200, 212)}, {}, clock);
+    expect(on_time[0].cls == SnoopClass::Fast && on_time[0].fast_bound == 11 && !on_time[0].over,
+           "a lone fast snoop within 11 cycles");
+    expect(late[0].over, "a lone fast snoop at 12 cycles is over its bound");
+  }
+  {
+    const std::vector<FillRecord> fills = {fill(x, 100, 150, 400)};
+    const auto on_time = judge_snoops({snoop(x, 160, 442, d2h_rsp::RspIHitSE)}, fills, clock);
+    const auto late = judge_snoops({snoop(x, 160, 443, d2h_rsp::RspIHitSE)}, fills, clock);
+    expect(on_time[0].cls == SnoopClass::Waiting && on_time[0].wake == 416 && !on_time[0].over,
+           "a snoop parked on a fill is answered within 26 cycles of its latest wake");
+    expect(late[0].over, "a parked snoop 27 cycles after its latest wake is over its bound");
+  }
+  {
+    const auto unseen = judge_snoops({snoop(x, 300, 311)}, {fill(x, 200, 305, 306)}, clock);
+    expect(unseen[0].cls == SnoopClass::Fast && !unseen[0].over, "RspIHitI before a GO-E it did not see is fast");
+    const auto seen = judge_snoops({snoop(x, 300, 311, d2h_rsp::RspIHitSE)}, {fill(x, 200, 305, 306)}, clock);
+    expect(seen[0].cls == SnoopClass::Either, "an answer from a GO after the accept leaves the class open");
+  }
+  {
+    const auto either = judge_snoops({snoop(x, 502, 540, d2h_rsp::RspIHitSE)}, {fill(x, 400, 500, 505)}, clock);
+    expect(either[0].cls == SnoopClass::Either && either[0].fast_seen > either[0].fast_bound && !either[0].over,
+           "a snoop just after the fill's data may take the waiting bound");
+  }
+  {
+    const auto three = judge_snoops({snoop(x, 600, 611), snoop(y, 601, 612), snoop(x, 602, 615)}, {}, clock);
+    expect(three[2].k == 2 && three[2].n == (bank_of(x) == bank_of(y) ? 2u : 1u) && !three[2].over,
+           "snoops ahead of a fast snoop widen its bound");
+    const auto two = judge_snoops({snoop(x, 700, 705), snoop(x, 708, 720)}, {}, clock);
+    expect(two[1].k == 0 && two[1].over, "a snoop answered before the accept is not ahead");
+  }
+  if (!failures) printf("pass snoop bounds\n");
+  return failures;
+}
+
 }  // namespace
 
 int main() {
   const int burst_failures = burst_checks();
   const int value_failures = value_checks();
   const int log_failures = log_checks();
-  int failures = (burst_failures != 0) + (value_failures != 0) + (log_failures != 0);
-  int run = 3;
+  const int snoop_failures = snoop_bound_checks();
+  int failures = (burst_failures != 0) + (value_failures != 0) + (log_failures != 0) + (snoop_failures != 0);
+  int run = 4;
   if (!burst_failures) printf("pass burst split\n");
 
   for (auto &test : legal_cases()) {

@@ -15,9 +15,6 @@ constexpr int kDataDepthBlock = 8;
 constexpr uint64_t kApplyBound = 16;  // cycles from an H2D Rsp or Data transfer to its credit
 constexpr int kReadyLowMost = 8;      // H2D Rsp and Data ready low in a row while active
 constexpr uint64_t kFullLine = ~0ull;
-// Interface specification, Snoops, Snoop latency
-constexpr uint32_t kSnoopBase = 7;           // L0
-constexpr uint32_t kSnoopUnansweredMax = 4;  // snoops unanswered at accept for which the bound stays within 16 cycles
 
 bool is_read(uint32_t op) { return op <= iny::d2h_req::RdOwnNoData; }
 bool is_evict(uint32_t op) {
@@ -161,11 +158,11 @@ uint32_t HostModel::new_uqid() {
 }
 
 // The line stays in P until its install, which the ports do not show. The fill counts as pending until the
-// block must have applied the read's last H2D message, 16 cycles after its transfer.
+// install bound after the read's last H2D message.
 bool HostModel::line_fill_pending(uint64_t line_addr, uint64_t cycle) const {
   auto it = lines_.find(line_addr);
   if (it == lines_.end()) return false;
-  if (it->second.fill_end && cycle <= it->second.fill_end + kApplyBound) return true;
+  if (it->second.fill_end && cycle <= it->second.fill_end + iny::kInstallBound) return true;
   if (it->second.cqid < 0) return false;
   const Request &r = requests_[it->second.cqid];
   return r.read && !(r.go_done && (r.data_done || r.op == iny::d2h_req::RdOwnNoData));
@@ -223,6 +220,12 @@ void HostModel::print_state(FILE *out) const {
 // LINK
 void HostModel::link_lost(uint64_t cycle) {
   lost_at_ = cycle;
+  for (iny::SnoopRecord &r : snoop_log_)
+    if (!r.answered && !r.lost) {
+      r.lost = true;
+      r.sent = cycle;
+    }
+  trips_.clear();
   early_ready_seen_ = early_credit_seen_ = false;
   for (Request &r : requests_) {
     r.busy = false;
@@ -320,6 +323,24 @@ void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint6
   else
     ++stats.writes;
   const bool write_tracker = cqid >= iny::kCqidWriteBase && cqid < iny::kCqidClflushBase;
+
+  // fills and dirty victims for the bounds
+  if (r.read) {
+    iny::FillRecord fill;
+    fill.line = line_addr;
+    fill.request = cycle;
+    fill.has_data = op != iny::d2h_req::RdOwnNoData;
+    r.fill = static_cast<int>(fill_log_.size());
+    fill_log_.push_back(fill);
+  }
+  if (write_tracker) trips_[r.gen] = WriteTrip{cycle, 0, 0, 0};
+  if (cycle >= window_start && cycle < window_end) {
+    if (r.read) {
+      ++stats.window_fills;
+      if (op != iny::d2h_req::RdOwnNoData) ++stats.window_data_fills;
+    }
+    if (op == iny::d2h_req::DirtyEvict) ++stats.window_dirty_victims;
+  }
   if (write_tracker) stats.most_open_writes = std::max(stats.most_open_writes, open_writes());
   if (knobs.hold_answers || (knobs.hold_writes && write_tracker))
     held_.push_back({cqid, r.gen});
@@ -545,6 +566,7 @@ int HostModel::faults_caught() const {
 void HostModel::abandon(uint32_t cqid, uint32_t uqid) {
   Request &r = requests_[cqid];
   r.abandoned = true;
+  trips_.erase(r.gen);
   auto pull = pulls_.find(uqid);
   if (uqid && pull != pulls_.end() && pull->second.cqid == cqid) {
     LineInfo &li = info(pull->second.line);
@@ -598,6 +620,8 @@ void HostModel::queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
   const bool discard = opcode == iny::h2d_rsp::GO_ERR_WritePull ||
                        (r.op == iny::d2h_req::CleanEvict && r.taken);
   pulls_[uqid] = {cqid, r.op, r.line, discard, follow_go_i, r.gen};
+  auto trip = trips_.find(r.gen);
+  if (trip != trips_.end()) ++trip->second.pulls;
   info(r.line).pull = uqid;
   queue_rsp(opcode, cqid, iny::go_state::I, uqid);
   ++stats.pulls;
@@ -659,7 +683,25 @@ void HostModel::message_done(uint32_t cqid, uint64_t gen, uint64_t cycle) {
       stats.window_write_cycles += cycle - r.issued;
     }
   }
+  auto trip = trips_.find(gen);
+  if (trip != trips_.end()) {
+    trip->second.h2d_end = cycle;
+    end_trip(gen);
+  }
   release(cqid);
+}
+
+// A write CQID is held from its request to the later of its last H2D message and its pull data.
+void HostModel::end_trip(uint64_t gen) {
+  auto it = trips_.find(gen);
+  const WriteTrip &trip = it->second;
+  if (!trip.h2d_end || trip.pulls > 0) return;
+  const uint64_t end = std::max(trip.h2d_end, trip.data_end);
+  if (end >= window_start && end < window_end) {
+    ++stats.window_write_trips;
+    stats.window_write_trip_cycles += end - trip.issued;
+  }
+  trips_.erase(it);
 }
 
 void HostModel::release(uint32_t cqid) {
@@ -788,15 +830,13 @@ void HostModel::on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle) {
     if (s.clear) {
       stats.snoop_lat_clear.push_back(latency_cycles);
       stats.snoop_lat_min = std::min(stats.snoop_lat_min, latency_cycles);
-      // Snoop latency bound of the interface specification
-      const uint32_t bound = kSnoopBase + s.unanswered + s.ahead / 4 + 1 + 3;
-      if (latency_cycles > bound) ++stats.snoop_over_bound;
-      if (s.unanswered > kSnoopUnansweredMax) {
-        ++stats.snoop_outside_arrival;
-        if (latency_cycles > 16) ++stats.snoop_outside_over_16;
-      }
     }
   }
+  iny::SnoopRecord &record = snoop_log_[s.record];
+  record.first_valid = rsp_first_valid_;
+  record.sent = cycle;
+  record.answer = opcode;
+  record.answered = true;
 
   LineInfo &li = info(s.line);
   const Sf before = li.sf;
@@ -830,6 +870,12 @@ void HostModel::on_d2h_data(uint32_t uqid, const uint8_t *data, uint64_t be, boo
     const Pull p = pull->second;
     pulls_.erase(pull);
     ++stats.pull_data;
+    auto trip = trips_.find(p.gen);
+    if (trip != trips_.end()) {
+      trip->second.data_end = cycle;
+      --trip->second.pulls;
+      end_trip(p.gen);
+    }
     LineInfo &li = info(p.line);
     if (li.pull == uqid) li.pull = 0;
     if (bogus) {
@@ -878,6 +924,10 @@ void HostModel::on_h2d_rsp(const RspMsg &msg, uint64_t cycle) {
   if (!r.busy || r.gen != msg.gen) return;
   if (msg.opcode == iny::h2d_rsp::GO && r.read) {
     r.go_done = true;
+    if (r.fill >= 0) {
+      fill_log_[r.fill].go = cycle;
+      fill_log_[r.fill].go_state = msg.go_state;
+    }
     LineInfo &li = info(r.line);
     li.go_at = cycle;
     li.fill_end = cycle;
@@ -958,6 +1008,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       if (r.busy && r.gen == msg.gen) {
         r.data_done = true;
         if (r.read) info(r.line).fill_end = cycle;
+        if (r.read && r.fill >= 0) fill_log_[r.fill].data = cycle;
       }
       message_done(msg.cqid, msg.gen, cycle);
     }
@@ -974,13 +1025,13 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     s.accepted = true;
     s.accept = cycle;
     s.clear = !line_fill_pending(msg.line, cycle);
-    s.ahead = 0;
-    s.unanswered = 0;
-    for (const auto &other : snoops_) {
-      if (other.first == msg.uqid || !other.second.accepted || other.second.rsp) continue;
-      ++s.unanswered;
-      if (iny::bank_of(other.second.line) == iny::bank_of(msg.line)) ++s.ahead;
-    }
+    s.record = snoop_log_.size();
+    iny::SnoopRecord record;
+    record.line = msg.line;
+    record.bank = iny::bank_of(msg.line);
+    record.opcode = msg.op;
+    record.accept = cycle;
+    snoop_log_.push_back(record);
     H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
     scoreboard_.h2d_req(rec);
     note(cycle, Link::H2dReq, msg.op, msg.uqid, msg.line);
@@ -1092,6 +1143,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
   }
 
   // D2H Rsp
+  rsp_clock_.sample(cycle, d2h_rsp_credits_ > 0 && t.d2h_rsp_ready);
   if (t.d2h_rsp_valid && d2h_rsp_credits_ < 1)
     errors().fail(cycle, "host", "D2H Rsp valid with no credit");
   // snoop latency ends at the first cycle the answer is valid
@@ -1255,6 +1307,10 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
   std::sort(rsp_return_.begin(), rsp_return_.end());
   std::sort(data_return_.begin(), data_return_.end());
   t.d2h_req_credit_return = knobs.hold_req_credits ? 0 : due(req_return_, 2);
-  t.d2h_rsp_credit_return = due(rsp_return_, 1);
+  t.d2h_rsp_credit_return = knobs.hold_rsp_credits ? 0 : due(rsp_return_, 1);
   t.d2h_data_credit_return = due(data_return_, 1);
+}
+
+std::vector<iny::SnoopVerdict> HostModel::judge_snoops() const {
+  return iny::judge_snoops(snoop_log_, fill_log_, rsp_clock_);
 }

@@ -9,6 +9,7 @@
 
 #include "iny_common.h"
 #include "iny_dut.h"
+#include "iny_snoop_bound.h"
 
 class Scoreboard;
 
@@ -58,6 +59,7 @@ struct HostKnobs {
   // directed control
   bool hold_answers = false;      // new requests wait for release_answers()
   bool hold_req_credits = false;  // D2H Req credits owed to the block stay with the host
+  bool hold_rsp_credits = false;  // D2H Rsp credits, the same
   bool hold_writes = false;       // new write-tracker requests wait for release_answers(), reads are answered
   int go_delay = -1;              // fixed cycles from the answer to the GO, negative draws the jitter
   int data_delay = -1;            // same for the H2D Data
@@ -111,11 +113,12 @@ struct HostStats {
   uint64_t window_reads = 0, window_read_cycles = 0;    // read CQIDs answered in the window, D2H Req to last H2D
   uint64_t window_writes = 0, window_write_cycles = 0;  // write-tracker CQIDs, the same
   uint64_t window_snoop_data = 0;                       // D2H Data lines that answer snoops
+  uint64_t window_write_trips = 0, window_write_trip_cycles = 0;  // write CQIDs, D2H Req to the later of the
+                                                                  // last H2D message and the pull data
+  uint64_t window_fills = 0, window_data_fills = 0;     // read-class D2H Req, those with H2D Data
+  uint64_t window_dirty_victims = 0;                    // DirtyEvict D2H Req
   std::vector<uint32_t> snoop_lat_clear;    // no fill pending at accept
   std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
-  uint64_t snoop_over_bound = 0;            // no fill pending, over the bound of the specification
-  uint64_t snoop_outside_arrival = 0;       // no fill pending, more snoops unanswered at accept than the bound allows
-  uint64_t snoop_outside_over_16 = 0;       // of those, over 16 cycles
   uint32_t snoop_lat_min = UINT32_MAX;      // no fill pending
 };
 
@@ -139,6 +142,11 @@ class HostModel {
   void give_credits(uint64_t cycle);
   void snoop_all_held();                // SnpInv every line the snoop filter holds
   bool snoop(uint64_t line, uint32_t opcode, bool behind_pull = false);
+
+  // snoop latency bounds, from what the ports showed
+  std::vector<iny::SnoopVerdict> judge_snoops() const;
+  const std::vector<iny::SnoopRecord> &snoop_records() const { return snoop_log_; }
+  uint64_t counted_rsp_cycles(uint64_t from, uint64_t to) const { return rsp_clock_.counted(from, to); }
   void check_drained(uint64_t cycle);
 
   // directed control
@@ -188,6 +196,7 @@ class HostModel {
     bool pull_error = false;      // weak write: GO_ERR_WritePull after its ExtCmp
     bool taken = false;           // evict: a snoop took the line first
     bool abandoned = false;       // a message was dropped, so the request never completes here
+    int fill = -1;                // read: its entry in the fill log
   };
   struct Pull {
     uint32_t cqid;
@@ -203,8 +212,7 @@ class HostModel {
     uint64_t accept = 0;
     bool accepted = false;
     bool clear = false;           // no fill pending at accept
-    uint32_t ahead = 0;           // snoops of its bank accepted and not answered at its accept
-    uint32_t unanswered = 0;      // snoops of any bank accepted and not answered at its accept
+    size_t record = 0;            // entry in the snoop log
     bool measured = false;        // traffic snoop, not the end-of-test sweep
     bool rsp = false;
     bool fwd = false;
@@ -227,6 +235,12 @@ class HostModel {
     uint64_t gen;
     Event event;
     bool operator>(const Timed &o) const { return at > o.at; }
+  };
+  struct WriteTrip {
+    uint64_t issued = 0;
+    uint64_t h2d_end = 0;         // last H2D message, 0 until then
+    uint64_t data_end = 0;        // last pull data
+    int pulls = 0;                // pulls still owing data
   };
   struct RspMsg {
     uint32_t opcode, cqid, go_state, uqid;
@@ -273,6 +287,7 @@ class HostModel {
   void pick_snoop(uint64_t cycle);
   void sweep_step();
   void note_recent(uint64_t line, uint64_t cycle);
+  void end_trip(uint64_t gen);
 
   void on_d2h_req(uint32_t opcode, uint32_t cqid, uint64_t line, uint64_t cycle);
   void on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle);
@@ -317,6 +332,12 @@ class HostModel {
   std::deque<uint64_t> sweep_;    // lines still to snoop at the end
   std::vector<std::pair<uint64_t, uint64_t>> recent_;  // line, cycle
   size_t recent_next_ = 0;
+
+  // snoop latency and write round trips
+  std::vector<iny::SnoopRecord> snoop_log_;
+  std::vector<iny::FillRecord> fill_log_;
+  iny::RspClock rsp_clock_;
+  std::unordered_map<uint64_t, WriteTrip> trips_;  // by request generation
 
   // H2D senders
   std::deque<RspMsg> rsp_q_;

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdint>
 #include <deque>
 #include <memory>
 #include <unordered_map>
@@ -15,6 +16,7 @@
 #include "iny_tag_directed.h"
 #include "iny_ver_directed.h"
 #include "iny_review_directed.h"
+#include "iny_snoop_class_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -566,6 +568,10 @@ void setup_spec_only(Context &, Bench &b) { setup_spec_directed(b); }
 
 void setup_ver_only(Context &, Bench &b) { setup_ver_directed(b); }
 
+void setup_snoop_class_only(Context &, Bench &b) { setup_snoop_class(b); }
+
+void setup_snoop_rsp_credits_only(Context &, Bench &b) { setup_snoop_rsp_credits(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -743,6 +749,12 @@ const std::vector<Scenario> &scenarios() {
       {"weak_cap_wake", "weak writes at WEAK_WRITE_CAP, ExtCmp timing and orphaned cap holders", 0, 0.0, nullptr, setup_spec_only, directed(body_weak_cap_wake)},
       {"snoop_rsp_count", "one D2H Rsp per snoop: lone, back to back, tracker reuse, link-down", 0, 0.0, nullptr, setup_spec_only, directed(body_snoop_rsp_count)},
       {"read_tracker_after_hold", "bank 0 misses around an illegal message for a bank 1 read", 0, 0.0, nullptr, setup_spec_only, directed(body_read_tracker_after_hold)},
+      {"snoop_wake_burst", "32 parked snoops woken together beside a new snoop every cycle", 0, 0.0, nullptr,
+       setup_snoop_class_only, directed(body_snoop_wake_burst)},
+      {"snoop_wait_turn", "woken snoops of bank 0 beside a new snoop of the bank every cycle", 0, 0.0, nullptr,
+       setup_snoop_class_only, directed(body_snoop_wait_turn)},
+      {"snoop_rsp_credits", "snoops with D2H Rsp credits withheld, then ready low, then both random", 0, 0.0,
+       nullptr, setup_snoop_rsp_credits_only, directed(body_snoop_rsp_credits)},
   };
   return table;
 }
@@ -774,6 +786,19 @@ void report_bandwidth(const Context &ctx, const Bench &b) {
     printf("bandwidth H2D bound: %u read trackers over a mean read round trip of %.1f cycles (%llu reads), "
            "%.1f%% of line rate\n",
            read_cqids, trip, static_cast<unsigned long long>(s.window_reads), 100.0 * read_cqids / trip);
+  }
+  // Every dirty victim of a fill holds a write CQID for a write round trip.
+  if (s.window_write_trips && s.window_fills && s.window_dirty_victims) {
+    const double trip = static_cast<double>(s.window_write_trip_cycles) / s.window_write_trips;
+    const double dirty = static_cast<double>(s.window_dirty_victims) / s.window_fills;
+    const double fills = write_cqids / trip / dirty;
+    printf("bandwidth H2D bound, write side: %u write CQIDs over a mean write round trip of %.1f cycles (%llu writes), "
+           "%.1f%% of %llu fills with a dirty victim, %.1f%% of line rate\n",
+           write_cqids, trip, static_cast<unsigned long long>(s.window_write_trips), 100.0 * dirty,
+           static_cast<unsigned long long>(s.window_fills),
+           100.0 * fills * s.window_data_fills / s.window_fills);
+  } else {
+    printf("bandwidth H2D bound, write side: no dirty victim or write round trip in the window\n");
   }
   line("D2H", b.host.window_d2h);
   if (s.window_writes) {
@@ -811,7 +836,66 @@ void report_coverage(const Bench &b) {
          static_cast<unsigned long long>(s.overtakes));
 }
 
+// Each snoop against the bound of its class, failing the test for any over it.
+void check_snoop_bounds(const Bench &b) {
+  const std::vector<iny::SnoopRecord> &records = b.host.snoop_records();
+  if (records.empty()) return;
+  const std::vector<iny::SnoopVerdict> verdicts = b.host.judge_snoops();
+  struct Tally {
+    uint64_t snoops = 0, over = 0;
+    uint64_t most = 0;             // counted cycles
+    int64_t least_slack = INT64_MAX;
+  };
+  Tally fast, waiting, either;
+  uint64_t lost = 0;
+  for (size_t i = 0; i < records.size(); ++i) {
+    const iny::SnoopRecord &r = records[i];
+    const iny::SnoopVerdict &v = verdicts[i];
+    if (!v.judged) {
+      lost += r.lost;
+      continue;
+    }
+    Tally &tally = v.cls == iny::SnoopClass::Fast ? fast : (v.cls == iny::SnoopClass::Waiting ? waiting : either);
+    ++tally.snoops;
+    const bool by_wake = v.cls == iny::SnoopClass::Waiting ||
+                         (v.cls == iny::SnoopClass::Either &&
+                          static_cast<int64_t>(v.wait_bound) - static_cast<int64_t>(v.wait_seen) >
+                              static_cast<int64_t>(v.fast_bound) - static_cast<int64_t>(v.fast_seen));
+    const uint64_t seen = by_wake ? v.wait_seen : v.fast_seen;
+    const uint64_t bound = by_wake ? v.wait_bound : v.fast_bound;
+    tally.most = std::max(tally.most, seen);
+    tally.least_slack = std::min(tally.least_slack, static_cast<int64_t>(bound) - static_cast<int64_t>(seen));
+    if (!v.over) continue;
+    ++tally.over;
+    errors().fail(r.first_valid, "snoop",
+                  "%s class snoop of line 0x%llx (bank %u) accepted at %llu, D2H Rsp valid at %llu: %llu counted "
+                  "cycles against the fast bound %llu (k %u n %u t %u u %u), %llu from the latest wake %llu "
+                  "against the waiting bound %llu (w %u v %u)",
+                  iny::snoop_class_name(v.cls), static_cast<unsigned long long>(r.line), r.bank,
+                  static_cast<unsigned long long>(r.accept), static_cast<unsigned long long>(r.first_valid),
+                  static_cast<unsigned long long>(v.fast_seen), static_cast<unsigned long long>(v.fast_bound), v.k,
+                  v.n, v.t, v.u, static_cast<unsigned long long>(v.wait_seen),
+                  static_cast<unsigned long long>(v.wake), static_cast<unsigned long long>(v.wait_bound), v.w,
+                  v.v);
+  }
+  auto line = [](const char *name, const Tally &t, const char *measure) {
+    if (!t.snoops) {
+      printf("snoop bound, %s: no snoops\n", name);
+      return;
+    }
+    printf("snoop bound, %s: %llu snoops, at most %llu counted cycles %s, least slack %lld, %llu over the bound\n",
+           name, static_cast<unsigned long long>(t.snoops), static_cast<unsigned long long>(t.most), measure,
+           static_cast<long long>(t.least_slack), static_cast<unsigned long long>(t.over));
+  };
+  line("fast class", fast, "from the H2D Req");
+  line("waiting class", waiting, "from the latest wake");
+  line("class not shown at the ports, either bound", either, "by the looser bound");
+  if (lost) printf("snoop bound: %llu snoops lost to a link-down or reset, not judged\n",
+                   static_cast<unsigned long long>(lost));
+}
+
 void report_snoops(const Bench &b) {
+  check_snoop_bounds(b);
   const HostStats &s = b.host.stats;
   if (b.host.knobs.go_snoop > 0)
     printf("GO then snoop: GO-I %llu, GO-S %llu, GO-E %llu, GO-M %llu, GO-Err %llu; snoops held behind an "
@@ -841,12 +925,7 @@ void report_snoops(const Bench &b) {
   }
   printf("snoop latency, all snoops: %zu snoops, 99.9th percentile %u cycles (limit 64: %s%s)\n", all.size(), p999,
          p999 <= 64 ? "PASS" : "MISS", throttled);
-  if (!s.snoop_lat_clear.empty())
-    printf("snoop latency bound, no fill pending: minimum %u cycles, %llu over the bound of the specification, %llu "
-           "outside its arrival condition (%llu of them over 16 cycles)\n",
-           s.snoop_lat_min, static_cast<unsigned long long>(s.snoop_over_bound),
-           static_cast<unsigned long long>(s.snoop_outside_arrival),
-           static_cast<unsigned long long>(s.snoop_outside_over_16));
+  if (!s.snoop_lat_clear.empty()) printf("snoop latency, no fill pending: minimum %u cycles\n", s.snoop_lat_min);
 }
 
 }  // namespace

@@ -1,0 +1,76 @@
+#ifndef INY_SNOOP_BOUND_H
+#define INY_SNOOP_BOUND_H
+
+#include <cstdint>
+#include <vector>
+
+namespace iny {
+
+// Interface specification, Snoops, Snoop latency
+constexpr uint32_t kSnoopL0 = 7;
+constexpr uint32_t kSnoopTagHalf = 3;     // tag-array half of the set written
+constexpr uint32_t kSnoopTurn = 8;        // cycles a woken snoop or waiting response is ready before its turn
+constexpr uint32_t kWakeBase = 26;
+constexpr uint32_t kWakePerTake = 13;
+constexpr uint32_t kWakePerTurn = 9;
+// Credits, H2D Rsp and H2D Data: a message is applied within 16 cycles of its transfer. The install that
+// wakes a parked snoop is taken to retire within that bound of the last of the fill's GO and H2D Data.
+constexpr uint64_t kInstallBound = 16;
+
+enum class SnoopClass : uint8_t { Fast, Waiting, Either };
+
+const char *snoop_class_name(SnoopClass cls);
+
+// One read request as the ports show it.
+struct FillRecord {
+  uint64_t line = 0;
+  uint64_t request = 0;       // D2H Req transfer
+  uint64_t go = 0;            // GO transfer, 0 until seen
+  uint32_t go_state = 0;
+  uint64_t data = 0;          // H2D Data transfer, 0 until seen
+  bool has_data = true;       // RdOwnNoData carries none
+};
+
+struct SnoopRecord {
+  uint64_t line = 0;
+  uint32_t bank = 0;
+  uint32_t opcode = 0;
+  uint64_t accept = 0;        // H2D Req transfer
+  uint64_t first_valid = 0;   // first cycle its D2H Rsp is valid
+  uint64_t sent = 0;          // D2H Rsp transfer, or the cycle it was lost
+  uint32_t answer = 0;        // D2H Rsp opcode
+  bool answered = false;
+  bool lost = false;          // dropped by a link-down or reset before its answer
+};
+
+// Cycles in which the block holds a D2H Rsp credit and d2h_rsp_ready is high count, except the first such
+// cycle after one that does not.
+class RspClock {
+ public:
+  void sample(uint64_t cycle, bool usable);
+  uint64_t counted(uint64_t from, uint64_t to) const;  // counted cycles in [from, to)
+
+ private:
+  std::vector<uint32_t> prefix_{0};   // counted cycles before each cycle
+  bool last_ = false;
+};
+
+struct SnoopVerdict {
+  SnoopClass cls = SnoopClass::Fast;
+  uint32_t k = 0, n = 0, t = 0, u = 0;    // fast-class terms
+  uint32_t w = 0, v = 0;                  // waiting-class terms
+  uint64_t wake = 0;                      // latest wake the ports allow
+  uint64_t fast_bound = 0, fast_seen = 0;
+  uint64_t wait_bound = 0, wait_seen = 0;
+  bool judged = false;                    // answered and not lost
+  bool over = false;
+};
+
+// Decides each snoop's class from the ports and checks it against the bound of its class, or of both
+// classes where the ports cannot tell.
+std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, const std::vector<FillRecord> &fills,
+                                       const RspClock &clock);
+
+}  // namespace iny
+
+#endif
