@@ -1508,11 +1508,11 @@ int snoop_bound_checks() {
   }
   {
     const std::vector<FillRecord> fills = {fill(x, 100, 150, 400)};
-    const auto on_time = judge_snoops({snoop(x, 160, 442, d2h_rsp::RspIHitSE)}, fills, clock);
-    const auto late = judge_snoops({snoop(x, 160, 443, d2h_rsp::RspIHitSE)}, fills, clock);
+    const auto on_time = judge_snoops({snoop(x, 160, 451, d2h_rsp::RspIHitSE)}, fills, clock);
+    const auto late = judge_snoops({snoop(x, 160, 452, d2h_rsp::RspIHitSE)}, fills, clock);
     expect(on_time[0].cls == SnoopClass::Waiting && on_time[0].wake == 416 && !on_time[0].over,
-           "a snoop parked on a fill is answered within 26 cycles of its latest wake");
-    expect(late[0].over, "a parked snoop 27 cycles after its latest wake is over its bound");
+           "a snoop parked on a fill is answered within 35 cycles of its latest wake");
+    expect(late[0].over, "a parked snoop 36 cycles after its latest wake is over its bound");
   }
   {
     const auto unseen = judge_snoops({snoop(x, 300, 311)}, {fill(x, 200, 305, 306)}, clock);
@@ -1521,7 +1521,7 @@ int snoop_bound_checks() {
     expect(seen[0].cls == SnoopClass::Either, "an answer from a GO after the accept leaves the class open");
   }
   {
-    const auto either = judge_snoops({snoop(x, 502, 540, d2h_rsp::RspIHitSE)}, {fill(x, 400, 500, 505)}, clock);
+    const auto either = judge_snoops({snoop(x, 502, 550, d2h_rsp::RspIHitSE)}, {fill(x, 400, 500, 505)}, clock);
     expect(either[0].cls == SnoopClass::Either && either[0].fast_seen > either[0].fast_bound && !either[0].over,
            "a snoop just after the fill's data may take the waiting bound");
   }

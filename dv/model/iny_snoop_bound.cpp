@@ -45,7 +45,7 @@ uint64_t take_latest(uint64_t accept, uint32_t n, uint32_t t) {
   return accept + 2 + n + t + (n + t) / 4 + 1 + kSnoopTagHalf;
 }
 
-uint32_t woken_most(uint32_t n) { return 1 + (n + n / 4 + 4) / kSnoopTurn; }
+uint32_t woken_most(uint32_t n) { return 1 + n / kSnoopTurn; }
 
 uint32_t turns_most(uint32_t k, uint32_t n) { return 1 + (k - n) / kSnoopTurn; }
 

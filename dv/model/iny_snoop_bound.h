@@ -9,9 +9,9 @@ namespace iny {
 // Interface specification, Snoops, Snoop latency
 constexpr uint32_t kSnoopL0 = 7;
 constexpr uint32_t kSnoopTagHalf = 3;     // tag-array half of the set written
-constexpr uint32_t kSnoopTurn = 8;        // cycles a woken snoop or waiting response is ready before its turn
-constexpr uint32_t kWakeBase = 26;
-constexpr uint32_t kWakePerTake = 13;
+constexpr uint32_t kSnoopTurn = 8;        // new snoops or fast sends while a woken one is ready, before its turn
+constexpr uint32_t kWakeBase = 35;
+constexpr uint32_t kWakePerTake = 22;
 constexpr uint32_t kWakePerTurn = 9;
 // Credits, H2D Rsp and H2D Data: a message is applied within 16 cycles of its transfer. The install that
 // wakes a parked snoop is taken to retire within that bound of the last of the fill's GO and H2D Data.
