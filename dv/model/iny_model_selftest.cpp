@@ -1515,8 +1515,9 @@ int snoop_bound_checks() {
     expect(late[0].over, "a parked snoop 36 cycles after its latest wake is over its bound");
   }
   {
-    const auto unseen = judge_snoops({snoop(x, 300, 311)}, {fill(x, 200, 305, 306)}, clock);
-    expect(unseen[0].cls == SnoopClass::Fast && !unseen[0].over, "RspIHitI before a GO-E it did not see is fast");
+    const auto unseen = judge_snoops({snoop(x, 300, 313)}, {fill(x, 200, 305, 306)}, clock);
+    expect(unseen[0].cls == SnoopClass::Either && !unseen[0].over,
+           "RspIHitI with a GO-E after the accept leaves the class open");
     const auto seen = judge_snoops({snoop(x, 300, 311, d2h_rsp::RspIHitSE)}, {fill(x, 200, 305, 306)}, clock);
     expect(seen[0].cls == SnoopClass::Either, "an answer from a GO after the accept leaves the class open");
   }

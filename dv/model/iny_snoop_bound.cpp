@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <unordered_map>
 
-#include "iny_scoreboard.h"
 
 namespace iny {
 
@@ -111,11 +110,9 @@ std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, c
       const uint64_t first_s3 = take_latest(s.accept, v.n, woken_most(v.n)) + 3;
       v.cls = end + 1 > first_s3 ? SnoopClass::Waiting : SnoopClass::Either;
     } else {
-      // A GO after the accept may be seen or not. RspIHitI after GO-S, GO-E or GO-M means it was not.
-      const bool unseen = s.answer == d2h_rsp::RspIHitI &&
-                          (fill->go_state == go_state::S || fill->go_state == go_state::E ||
-                           fill->go_state == go_state::M);
-      v.cls = unseen ? SnoopClass::Fast : SnoopClass::Either;
+      // A GO after the accept may be seen or not. Even RspIHitI after GO-S, GO-E or GO-M does not settle it,
+      // because another operation can take the installed line away before the woken snoop looks again.
+      v.cls = SnoopClass::Either;
     }
   }
 
