@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <unordered_map>
 
-
 namespace iny {
 
 const char *snoop_class_name(SnoopClass cls) {
