@@ -1508,11 +1508,14 @@ int snoop_bound_checks() {
   }
   {
     const std::vector<FillRecord> fills = {fill(x, 100, 150, 400)};
-    const auto on_time = judge_snoops({snoop(x, 160, 451, d2h_rsp::RspIHitSE)}, fills, clock);
-    const auto late = judge_snoops({snoop(x, 160, 452, d2h_rsp::RspIHitSE)}, fills, clock);
-    expect(on_time[0].cls == SnoopClass::Waiting && on_time[0].wake == 416 && !on_time[0].over,
+    const auto on_time = judge_snoops({snoop(x, 160, 445, d2h_rsp::RspIHitSE)}, fills, clock);
+    const auto late = judge_snoops({snoop(x, 160, 446, d2h_rsp::RspIHitSE)}, fills, clock);
+    expect(on_time[0].cls == SnoopClass::Waiting && on_time[0].wake == 410 && !on_time[0].over,
            "a snoop parked on a fill is answered within 35 cycles of its latest wake");
     expect(late[0].over, "a parked snoop 36 cycles after its latest wake is over its bound");
+    const std::vector<FillRecord> two = {fill(x, 100, 150, 400), fill(x + 0x100000, 100, 150, 401)};
+    const auto behind = judge_snoops({snoop(x + 0x100000, 160, 451, d2h_rsp::RspIHitSE)}, two, clock);
+    expect(behind[0].wake == 416, "an older fill of the bank delays the install by 5");
   }
   {
     const auto unseen = judge_snoops({snoop(x, 300, 313)}, {fill(x, 200, 305, 306)}, clock);

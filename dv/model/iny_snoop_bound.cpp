@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <unordered_map>
 
+#include "iny_ref_model.h"
+
 namespace iny {
 
 const char *snoop_class_name(SnoopClass cls) {
@@ -45,7 +47,32 @@ uint64_t take_latest(uint64_t accept, uint32_t n, uint32_t t) {
 
 uint32_t woken_most(uint32_t n) { return 1 + n / kSnoopTurn; }
 
-uint32_t turns_most(uint32_t k, uint32_t n) { return 1 + (k - n) / kSnoopTurn; }
+uint32_t turns_most(uint32_t k) { return 1 + k / kSnoopTurn; }
+
+uint64_t last_message(const FillRecord &fill) {
+  if (!fill.go || (fill.has_data && !fill.data)) return 0;
+  return fill.has_data ? std::max(fill.go, fill.data) : fill.go;
+}
+
+// Latest install of each fill: a bank installs its fills oldest first by their last message, each within
+// 10 + 5 r cycles, with r counting the older fills of the bank that may still be waiting.
+std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills) {
+  std::vector<uint64_t> latest(fills.size(), 0);
+  std::vector<size_t> order;
+  for (size_t f = 0; f < fills.size(); ++f)
+    if (last_message(fills[f])) order.push_back(f);
+  std::stable_sort(order.begin(), order.end(),
+                   [&](size_t a, size_t b) { return last_message(fills[a]) < last_message(fills[b]); });
+  std::vector<std::vector<size_t>> waiting(4);
+  for (size_t f : order) {
+    const uint64_t end = last_message(fills[f]);
+    std::vector<size_t> &bank = waiting[bank_of(fills[f].line) & 3];
+    bank.erase(std::remove_if(bank.begin(), bank.end(), [&](size_t g) { return latest[g] < end; }), bank.end());
+    latest[f] = end + kInstallBase + kInstallPerFill * bank.size();
+    bank.push_back(f);
+  }
+  return latest;
+}
 
 }  // namespace
 
@@ -54,10 +81,11 @@ std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, c
                                        const RspClock &clock) {
   const size_t count = snoops.size();
   std::vector<SnoopVerdict> verdicts(count);
-  std::vector<uint64_t> sent(count), fill_end(count, 0);
+  std::vector<uint64_t> sent(count), fill_end(count, 0), wake_latest(count, 0);
   for (size_t i = 0; i < count; ++i)
     sent[i] = snoops[i].answered || snoops[i].lost ? snoops[i].sent : ~0ull;
 
+  const std::vector<uint64_t> install = installs_latest(fills);
   std::unordered_map<uint64_t, std::vector<size_t>> fills_of;
   for (size_t f = 0; f < fills.size(); ++f) fills_of[fills[f].line].push_back(f);
 
@@ -91,11 +119,15 @@ std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, c
 
     // the last fill of the line whose GO came before the answer
     const FillRecord *fill = nullptr;
+    uint64_t installed = 0;
     auto found = fills_of.find(s.line);
     if (found != fills_of.end())
       for (size_t f : found->second) {
         const FillRecord &r = fills[f];
-        if (r.request < s.first_valid && r.go && r.go < s.first_valid) fill = &r;
+        if (r.request < s.first_valid && r.go && r.go < s.first_valid) {
+          fill = &r;
+          installed = install[f];
+        }
       }
     v.cls = SnoopClass::Fast;
     if (!fill) continue;
@@ -103,8 +135,9 @@ std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, c
     if (fill->has_data && (!fill->data || fill->data >= s.first_valid)) continue;
     const uint64_t end = fill->has_data ? std::max(fill->go, fill->data) : fill->go;
     fill_end[i] = end;
+    wake_latest[i] = installed;
     if (fill->go <= s.accept) {
-      if (end + kInstallBound < s.accept) continue;
+      if (installed < s.accept) continue;
       // the install retires in S3 after the snoop's first S3, so the snoop parked
       const uint64_t first_s3 = take_latest(s.accept, v.n, woken_most(v.n)) + 3;
       v.cls = end + 1 > first_s3 ? SnoopClass::Waiting : SnoopClass::Either;
@@ -133,12 +166,12 @@ std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, c
       if (sent[j] >= s.accept && sent[j] < s.first_valid) ++turns;
     }
     v.t = std::min(woken_most(v.n), woken);
-    v.u = std::min(turns_most(v.k, v.n), turns);
+    v.u = std::min(turns_most(v.k), turns);
     v.fast_bound = kSnoopL0 + v.k + (v.n + v.t) / 4 + 1 + kSnoopTagHalf + v.t + v.u;
     v.fast_seen = clock.counted(s.accept, s.first_valid);
 
     if (waits_possibly(v.cls)) {
-      v.wake = fill_end[i] + kInstallBound;
+      v.wake = wake_latest[i];
       const uint64_t wake_earliest = std::max(fill_end[i] + 1, s.accept + 2);
       for (size_t j : near) {
         if (!waits_possibly(verdicts[j].cls)) continue;
