@@ -571,6 +571,7 @@ void setup_spec_only(Context &, Bench &b) { setup_spec_directed(b); }
 void setup_ver_only(Context &, Bench &b) { setup_ver_directed(b); }
 
 void setup_round_only(Context &, Bench &b) { setup_round_directed(b); }
+
 void setup_snoop_class_only(Context &, Bench &b) { setup_snoop_class(b); }
 
 void setup_snoop_rsp_credits_only(Context &, Bench &b) { setup_snoop_rsp_credits(b); }
