@@ -54,13 +54,17 @@ module iny_axi_in
   /* verilator lint_on UNUSEDSIGNAL */
 
   // READ SIDE
+  localparam int unsigned CompleteBurstMax = 16;  // longest burst that waits for all its lines
+
   logic read_valid;
   logic read_ready;
   line_addr_t read_line;
   rob_slot_t read_slot;
   logic read_inactive;
 
-  iny_axi_in_rd u_rd (
+  iny_axi_in_rd #(
+      .CompleteBurstMax(CompleteBurstMax)
+  ) u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
       .ports_open    (csr.ports_open),

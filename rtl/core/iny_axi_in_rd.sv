@@ -1,7 +1,9 @@
 // Read side of one AXI port: AR queue, line walker, reorder buffer and R in order per ID.
 module iny_axi_in_rd
   import iny_pkg::*;
-(
+#(
+    parameter int unsigned CompleteBurstMax = 16  // longest burst that waits for all its lines
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     ports_open,
@@ -36,6 +38,13 @@ module iny_axi_in_rd
   localparam int unsigned OffsetW = 10;
   localparam int unsigned NumIds = 1 << AxiIdW;
   localparam int unsigned IssueCountW = $clog2(IssueDepth + 1);
+  localparam int unsigned ArrivedW = $clog2(CompleteBurstMax + 1);
+
+  if (CompleteBurstMax > RobDepth) begin : g_bad_complete_max
+    $error("iny_axi_in_rd cannot hold a complete burst of CompleteBurstMax lines");
+  end
+
+  typedef logic [ArrivedW-1:0] arrived_t;
 
   typedef struct packed {
     axi_id_t            id;
@@ -128,6 +137,8 @@ module iny_axi_in_rd
   logic issue_take;
   logic slot_any;
   rob_slot_t slot_pick;
+  logic walk_counted;  // returned only once every line has arrived
+  rob_slot_t walk_first_slot;
 
   iny_axi_burst_lines u_head_lines (
       .addr          (issue_head.addr[15:0]),
@@ -183,6 +194,7 @@ module iny_axi_in_rd
       walk_left <= head_lines;
       walk_wrap_mask <= head_wrap_mask;
       walk_id <= issue_head.id;
+      walk_counted <= (head_lines > burst_lines_t'(1)) && (head_lines <= burst_lines_t'(CompleteBurstMax));
       walk_param <= '{
           offset: issue_head.addr[OffsetW-1:0],
           len: issue_head.len,
@@ -193,6 +205,7 @@ module iny_axi_in_rd
       walk_line <= walk_next_line;
       walk_left <= walk_left - 1'b1;
     end
+    if (issue_take && walk_first) walk_first_slot <= slot_pick;
   end
 
   assign issue_inactive = walk_inactive;
@@ -357,9 +370,79 @@ module iny_axi_in_rd
     if (issue_take && walk_first && !push_link) head_param[walk_id] <= walk_param;
   end
 
+  // ARRIVAL COUNT
+  // Lines of a counted burst are counted at its first slot, one stage after the return write.
+  // Only counted bursts may count, because the first slot of a longer burst is freed by R while
+  // its later lines are still arriving and can be reused by a younger burst.
+  rob_slot_t slot_first[RobDepth];
+  logic [RobDepth-1:0] slot_counted;
+  arrived_t burst_lines[RobDepth];
+  arrived_t burst_arrived[RobDepth];
+  logic count_valid;
+  rob_slot_t count_first;
+  arrived_t count_next;
+  logic count_done;
+  logic next_complete;
+  logic [NumIds-1:0] head_counted;
+  logic [NumIds-1:0] head_complete;
+
+  always_ff @(posedge clk) begin
+    if (issue_take) begin
+      slot_first[slot_pick]   <= walk_first ? slot_pick : walk_first_slot;
+      slot_counted[slot_pick] <= walk_counted;
+    end
+    if (issue_take && walk_first) burst_lines[slot_pick] <= arrived_t'(walk_left);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_valid <= 1'b0;
+    end else begin
+      count_valid <= rdret_valid && slot_counted[rdret_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdret_valid) count_first <= slot_first[rdret_slot];
+  end
+
+  assign count_next = burst_arrived[count_first] + 1'b1;
+  assign count_done = count_valid && (count_next == burst_lines[count_first]);
+
+  always_ff @(posedge clk) begin
+    if (count_valid) burst_arrived[count_first] <= count_next;
+    if (issue_take && walk_first) burst_arrived[slot_pick] <= '0;
+  end
+
+  // HEAD COMPLETE
+  // The bit of a new head is loaded with the count it will hold after this edge, so a line
+  // counted in the cycle the head moves is not missed.
+  assign next_complete = slot_counted[head_next] && ((burst_arrived[head_next] == burst_lines[head_next]) ||
+      (count_done && (count_first == head_next)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_counted  <= '0;
+      head_complete <= '0;
+    end else begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (param_read && (cur_id == axi_id_t'(id))) begin
+          head_counted[id]  <= slot_counted[head_next];
+          head_complete[id] <= next_complete;
+        end else if (issue_take && !push_link && (walk_id == axi_id_t'(id))) begin
+          head_counted[id]  <= walk_counted;
+          head_complete[id] <= 1'b0;
+        end else if (count_done && (count_first == id_head[id])) begin
+          head_complete[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // BURST SELECT
-  // R moves from ID to ID at burst boundaries. An ID whose first line has arrived is picked
-  // round robin, and the ID being returned waits for the next pick because its head moves.
+  // R moves from ID to ID at burst boundaries. A counted burst is ready once all its lines have
+  // arrived, any other once its first line has. Ready IDs are picked round robin, and the ID
+  // being returned waits for the next pick because its head moves.
   logic beat_active;
   logic beat_line_last;
   logic beat_load;
@@ -372,7 +455,8 @@ module iny_axi_in_rd
 
   always_comb begin
     for (int id = 0; id < NumIds; id++) begin
-      id_ready[id] = id_busy[id] && head_filled[id] && !(beat_active && (cur_id == axi_id_t'(id)));
+      id_ready[id] = id_busy[id] && (head_counted[id] ? head_complete[id] : head_filled[id]) &&
+          !(beat_active && (cur_id == axi_id_t'(id)));
     end
   end
 
