@@ -4,7 +4,9 @@ module iny_axi_in_chk
 #(
     parameter int unsigned LaneDepth = 4,
     parameter int unsigned WalkParamW = 10 + AxiLenW + 5,  // beat walk: offset, len, size, burst type
-    localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1)
+    parameter int unsigned CompleteBurstMax = 16,
+    localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1),
+    localparam int unsigned ArrivedW = $clog2(CompleteBurstMax + 1)
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -72,8 +74,18 @@ module iny_axi_in_chk
     input logic                          walk_first,
     input axi_id_t                       walk_id,
     input rob_slot_t                     walk_slot,
+    input burst_lines_t                  walk_left,
+    input logic                          walk_counted,
     input logic                          r_load,
     input axi_id_t                       r_load_id,
+    input logic                          r_active,
+    input axi_id_t                       r_id,
+    input logic                          count_valid,
+    input rob_slot_t                     count_first,
+    input logic       [    ArrivedW-1:0] burst_arrived   [RobDepth],
+    input logic       [    ArrivedW-1:0] burst_lines     [RobDepth],
+    input logic       [ (1<<AxiIdW)-1:0] head_counted,
+    input logic       [ (1<<AxiIdW)-1:0] head_complete,
     input rob_slot_t                     id_head         [1<<AxiIdW],
     input logic       [ (1<<AxiIdW)-1:0] id_busy,
     input logic       [ (1<<AxiIdW)-1:0] head_filled,
@@ -320,6 +332,90 @@ module iny_axi_in_chk
     assert property (@(posedge clk) disable iff (!rst_n) list_busy[id] |-> head_done[id] == burst_done[list_head[id]]);
   end
 
+  // COMPLETE BURSTS
+  // Each slot records the first slot and the number of its burst. A late line of a long burst
+  // whose first slot was freed and reused then counts toward no burst.
+  count_t burst_number;
+  count_t take_number;
+  rob_slot_t walk_head;
+  rob_slot_t take_head;
+  rob_slot_t fill_head;
+  logic fill_own;
+  logic [RobDepth-1:0] slot_is_first;
+  rob_slot_t slot_head[RobDepth];
+  count_t slot_number[RobDepth];
+  count_t first_lines[RobDepth];
+  count_t burst_ops[RobDepth];
+  count_t burst_fills[RobDepth];
+
+  assign take_number = walk_first ? burst_number + 1'b1 : burst_number;
+  assign take_head = walk_first ? walk_slot : walk_head;
+  assign fill_head = slot_head[rdret_slot];
+  assign fill_own = (slot_number[fill_head] == slot_number[rdret_slot]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_number <= '0;
+    end else if (walk_take && walk_first) begin
+      burst_number <= burst_number + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdret_valid && fill_own) burst_fills[fill_head] <= burst_fills[fill_head] + 1'b1;
+    if (walk_take) begin
+      slot_is_first[walk_slot] <= walk_first;
+      slot_head[walk_slot] <= take_head;
+      slot_number[walk_slot] <= take_number;
+      if (walk_first) begin
+        walk_head <= walk_slot;
+        first_lines[walk_slot] <= count_t'(walk_left);
+        burst_ops[walk_slot] <= count_t'(1);
+        burst_fills[walk_slot] <= '0;
+      end else begin
+        burst_ops[walk_head] <= burst_ops[walk_head] + 1'b1;
+      end
+    end
+  end
+
+  // The walker cuts exactly the stored number of lines.
+  a_count_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take && walk_counted && !walk_first &&
+      (walk_left == burst_lines_t'(1)) |-> burst_ops[walk_head] + 1'b1 == count_t'(burst_lines[walk_head]));
+
+  a_count_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> !slot_free[count_first] &&
+      slot_is_first[count_first]);
+
+  for (genvar id = 0; id < NumIds; id++) begin : g_complete
+    rob_slot_t head;
+    logic at_first;
+
+    assign head = id_head[id];
+    assign at_first = id_busy[id] && slot_is_first[head];
+
+    a_head_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) at_first |-> head_counted[id] == ((first_lines[head] > 1) &&
+        (first_lines[head] <= count_t'(CompleteBurstMax))));
+
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) at_first && head_counted[id] |-> (burst_arrived[head] <=
+        burst_lines[head]) && (count_t'(burst_lines[head]) == first_lines[head]));
+
+    a_complete_tracks :
+    assert property (@(posedge clk) disable iff (!rst_n) at_first && head_counted[id] |-> head_complete[id] == (
+        burst_arrived[head] == burst_lines[head]));
+
+    a_complete_filled :
+    assert property (@(posedge clk) disable iff (!rst_n) at_first && head_counted[id] && head_complete[id] |->
+        burst_fills[head] == first_lines[head]);
+  end
+
+  // A counted burst never meets an empty slot once R has started it.
+  a_counted_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) r_active && id_busy[r_id] && head_counted[r_id] |-> head_filled[
+      r_id]);
+
   a_rlast_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready && rlast |-> rlast_count[rid] < r_count[rid]);
 
@@ -392,7 +488,8 @@ module iny_axi_in_chk
 endmodule
 
 bind iny_axi_in iny_axi_in_chk #(
-    .LaneDepth(LaneDepth)
+    .LaneDepth(LaneDepth),
+    .CompleteBurstMax(CompleteBurstMax)
 ) u_axi_in_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -460,8 +557,18 @@ bind iny_axi_in iny_axi_in_chk #(
     .walk_first      (u_rd.walk_first),
     .walk_id         (u_rd.walk_id),
     .walk_slot       (u_rd.slot_pick),
+    .walk_left       (u_rd.walk_left),
+    .walk_counted    (u_rd.walk_counted),
     .r_load          (u_rd.beat_load),
     .r_load_id       (u_rd.grant_id),
+    .r_active        (u_rd.beat_active),
+    .r_id            (u_rd.cur_id),
+    .count_valid     (u_rd.count_valid),
+    .count_first     (u_rd.count_first),
+    .burst_arrived   (u_rd.burst_arrived),
+    .burst_lines     (u_rd.burst_lines),
+    .head_counted    (u_rd.head_counted),
+    .head_complete   (u_rd.head_complete),
     .id_head         (u_rd.id_head),
     .id_busy         (u_rd.id_busy),
     .head_filled     (u_rd.head_filled),
