@@ -174,13 +174,28 @@ ID select therefore reads no per-slot array.
 The write side keeps the done bit of the head burst of each ID in the same way, so the B select reads no per-burst
 array either.
 
-An ID is ready when the first line of its oldest burst has arrived. A round-robin pick among ready IDs starts a
-burst, and the beat walker then returns that whole burst before it picks again. A later line of the burst that has not
-arrived yet holds R until it does. The ID whose burst has just ended is not a candidate in that cycle, so two bursts
-of one ID are separated by one idle cycle when no other ID is ready.
+An ID is ready when every line of its oldest burst has arrived, for bursts of 2 to 16 lines (``CompleteBurstMax``).
+A burst of one line, or of more than 16 lines, is ready when its first line has arrived, because a long burst may not
+fit in the free slots. A round-robin pick among ready IDs starts a burst, and the beat walker then returns that whole
+burst before it picks again, so only a long burst can hold R on a later line. The ID whose burst has just ended is
+not a candidate in that cycle, and two bursts of one ID are separated by one idle cycle when no other ID is ready.
+
+Arrived lines are counted at the first slot of each burst of 2 to 16 lines. The walker writes with every slot the
+first slot of its burst and whether the burst is counted, and with the first slot the number of line operations it
+cuts (one for FIXED, and one more than the lines spanned for a WRAP that comes back into its first line). Every fill
+of a slot, whether data, poison, an error or the zero data of a failed read, is the one return write of the port in
+that cycle, and the count is taken from that write one cycle later. Lines of a longer burst are not counted, because R
+frees its first slot while later lines are still arriving and a younger burst can reuse that slot. Each ID keeps a
+complete bit for its head burst, set by a compare of the counted first slot against the 16 heads. When the head moves
+to the next burst, the bit is loaded from the count that burst will hold after the edge, so a line counted in that
+cycle is not lost. The select takes the complete bit for a counted head and the filled bit otherwise, and the beat
+walker still checks the filled bit of every line. The count makes a counted burst ready one cycle later than the
+filled bit of its last line would, and a single-line read is judged on its filled bit alone.
 
 A burst longer than the buffer cannot deadlock. The walker hands out slots in AR order, so every burst older than the
-one being walked has all its slots, and the burst being returned frees its own slots for its later lines.
+one being walked has all its slots and completes. A counted burst needs at most 16 slots, which the older bursts free,
+and a longer burst frees its own slots for its later lines. ``CompleteBurstMax`` must not exceed the 128 slots, and
+elaboration fails if it does.
 
 Bank pipeline
 -------------
