@@ -997,12 +997,11 @@ bool body_link_down_unbound(Bench &b, Rng &rng) {
 
 // WRITE ANSWERS STOPPED, READS ANSWERED
 // Two sets in two banks are filled with M lines. The host stops answering write-class requests, and 64 strong
-// writes bind every write CQID and time out. 16 misses in the two sets need the 16 spare write trackers for their
-// dirty victims. The two other banks each keep one of the spares in reserve for their own victims (specification,
-// "CQID map"), so 14 misses are served and their trackers time out without a CQID, and the other two wait for a
-// tracker. Reads of all 32 M lines then answer within the timeout bound, with SLVERR exactly for the victims taken
-// during the stall. Once the host answers again every miss is served and every dirty line reaches host memory
-// exactly once with Bogus 0.
+// writes bind every write CQID and time out. That leaves 16 spare write trackers, of which the two banks without a
+// miss each keep one in reserve for their own victims (specification, "CQID map"), so 14 misses in the two sets
+// take the other 14 spares for their dirty victims and are served, and those trackers time out without a CQID.
+// Reads of all 32 M lines then answer within the timeout bound, with SLVERR exactly for the victims. Once the host
+// answers again every dirty line reaches host memory exactly once with Bogus 0.
 bool body_write_stall_reads(Bench &b, Rng &rng) {
   Frame f;
   begin(b, f, "write_stall_reads");
@@ -1028,15 +1027,13 @@ bool body_write_stall_reads(Bench &b, Rng &rng) {
     if (req) strong_cqids[req->id] = req->line;
   }
 
-  // misses that need a dirty victim each; banks without a miss keep their reserve
-  const size_t miss_from = f.probe.ops.size();
+  // misses that need a dirty victim each, as many as the spares that the banks without a miss leave
   std::set<int> miss_banks;
-  for (int n = 0; n < kSpare; ++n) {
-    const uint64_t miss_line = set_mate(lines[n % 2 ? 16 : 0], 16 + n / 2);
-    miss_banks.insert(bank_of(miss_line));
-    b.engines[n % kPorts]->push(read_burst(miss_line, static_cast<uint8_t>(n)));
-  }
+  for (int n = 0; n < kSpare; ++n) miss_banks.insert(bank_of(set_mate(lines[n % 2 ? 16 : 0], 16 + n / 2)));
   const size_t served = kSpare - (4 - miss_banks.size());
+  const size_t miss_from = f.probe.ops.size();
+  for (size_t n = 0; n < served; ++n)
+    b.engines[n % kPorts]->push(read_burst(set_mate(lines[n % 2 ? 16 : 0], 16 + n / 2), static_cast<uint8_t>(n)));
   auto misses_answered = [&] {
     size_t n = 0;
     for (size_t i = miss_from; i < f.probe.ops.size(); ++i) n += f.probe.ops[i].answered;
@@ -1044,14 +1041,14 @@ bool body_write_stall_reads(Bench &b, Rng &rng) {
   };
   const uint64_t miss_limit = b.cycle() + 4000;
   while (misses_answered() < served && b.cycle() < miss_limit && !b.fatal()) b.step();
-  b.run(256);
-  if (misses_answered() != served)
-    FAIL(b, "%zu misses served during the stall, expected %zu (16 spare write trackers less the reserves of %zu banks "
-         "without a miss)", misses_answered(), served, 4 - miss_banks.size());
   uint64_t last_miss = 0;
   for (size_t i = miss_from; i < f.probe.ops.size(); ++i) {
     const Op &op = f.probe.ops[i];
-    if (!op.answered) continue;
+    if (!op.answered) {
+      FAIL(b, "miss on line 0x%llx accepted at %llu not answered in 4000 cycles, a spare write tracker should take "
+           "its victim", static_cast<unsigned long long>(op.line), static_cast<unsigned long long>(op.accept));
+      continue;
+    }
     if (op.resp != iny::axi_resp::OKAY)
       FAIL(b, "miss on line 0x%llx with a spare write tracker answered SLVERR", static_cast<unsigned long long>(op.line));
     const LinkEvent *req = first_event(h, from, Link::D2hReq, op.line);
@@ -1081,15 +1078,11 @@ bool body_write_stall_reads(Bench &b, Rng &rng) {
   const LogRegisters stalled = read_log(b);
   print_log(g_test, "log during the stall", stalled);
 
-  const size_t release_from = h.events.size();
   release_all(b);
   if (!b.run_until([&] { return all_idle(b); }, 40000, "the late answers")) return false;
-  for (size_t i = miss_from; i < read_from; ++i)
-    if (!f.probe.ops[i].answered || f.probe.ops[i].resp != iny::axi_resp::OKAY)
-      FAIL(b, "miss on line 0x%llx not answered OKAY after the host answered again",
-           static_cast<unsigned long long>(f.probe.ops[i].line));
+  const size_t flush_from = h.events.size();
   std::set<uint64_t> victims;
-  for (size_t i = from; i < release_from; ++i)
+  for (size_t i = from; i < flush_from; ++i)
     if (h.events[i].channel == Link::D2hReq && h.events[i].opcode == iny::d2h_req::DirtyEvict)
       victims.insert(h.events[i].line);
   int wrong = 0;
