@@ -542,10 +542,27 @@ trackers around them.
        way and the SnpData answers as the order of the two requires
        (design review R15).
    * - ``alloc_hold_read``, ``alloc_hold_upgrade``
-     - A read miss or an S-to-M upgrade reaches S3 while read-tracker
-       allocation is held for one to six cycles in a bank with no busy
-       tracker; it parks and decides within ten cycles of the hold's end
-       (design review R22).
+     - A read miss or an S-to-M upgrade reaches S3 while the bank's read
+       trackers are all taken; it parks and decides within ten cycles of a
+       tracker coming free (design review R22).
+   * - ``alloc_four_banks``
+     - Four banks take their held write entries in one cycle for four write
+       kinds, and each allocation carries its own index and fields (design
+       review R27).
+   * - ``weak_caps``
+     - Weak writes at WEAK_WRITE_CAP 1, 2 and 3 with lines in every bank,
+       and the cap lowered below the slots held; every weak write completes
+       (design review R28).
+   * - ``r31_weak_stream``
+     - Four ports stream weak writes into one bank while reads of the bank
+       run; no write replays for an entry and reads keep their rate (design
+       review R31).
+   * - ``r29_flush_held``
+     - A whole-cache flush with every bank holding entries ends (design
+       review R29).
+   * - ``r30_idle_timeout``
+     - A long idle with a small TIMEOUT_TICK, then writes and dirty victims
+       in every bank, with no timeout (design review R30).
    * - ``sweep_lost_lines``
      - The recovery sweep reports every M line it clears.
 
