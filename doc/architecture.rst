@@ -347,10 +347,8 @@ entry until it leaves S3. Parked operations hold no write entry or weak slot, so
      - no CLFlush grant
      - any CLFlush tracker retires, or one is free
 
-The waits for a free read tracker and for the victim register also wake on a level, because allocation can be held
-with no tracker of the kind busy, and then no retire comes. The H2D error lane holds read-tracker allocation in
-every bank while it reads the line of a busy tracker named by an illegal message, so a bank with no busy tracker
-sees only its free flag drop. The next-install wait needs no level, because a way in P always has a busy read
+The waits for a free read tracker and for the victim register also wake on a level, because a bank's free list or
+victim register can fill again with no tracker of the kind retiring in that bank. The next-install wait needs no level, because a way in P always has a busy read
 tracker of the bank. Every parked victim wakes on a refill and all but one park again, which costs S0 slots only
 while the write trackers are exhausted.
 
