@@ -1095,17 +1095,24 @@ bool body_write_stall_reads(Bench &b, Rng &rng) {
   }
   if (victims.size() != served) FAIL(b, "%zu dirty victims during the stall, expected %zu", victims.size(), served);
 
-  // the block recorded one of the strong writes, which time out first, in an order it chooses
+  // The strong writes and the victims can time out on one tick, and the order of several events of one source is
+  // not specified, so the record may hold any of them: a strong write by its CQID, or a victim by its line.
   const uint32_t recorded = (stalled.first_class & INY_ERR_FIRST_ID_MASK) >> INY_ERR_FIRST_ID_SHIFT;
+  const uint64_t recorded_line =
+      ((static_cast<uint64_t>(stalled.addr_hi) << 32) | stalled.addr_lo) >> 6;
   auto pick = strong_cqids.find(recorded);
-  if (pick == strong_cqids.end()) {
-    FAIL(b, "ERR_FIRST_CLASS ID %u is none of the timed-out strong writes", recorded);
+  const bool victim_first = recorded == kNoCqid && victims.count(recorded_line) != 0;
+  if (pick == strong_cqids.end() && !victim_first) {
+    FAIL(b, "ERR_FIRST_CLASS ID %u with line 0x%llx is none of the timed-out strong writes and victims", recorded,
+         static_cast<unsigned long long>(recorded_line));
     pick = strong_cqids.begin();
   }
+  if (victim_first) f.log.event(err_class::Timeout, 1, kNoCqid, false, recorded_line);
   if (pick != strong_cqids.end()) f.log.event(err_class::Timeout, 0, pick->first, false, pick->second);
   for (const auto &entry : strong_cqids)
     if (entry.first != recorded) f.log.event(err_class::Timeout, 0, entry.first, false, entry.second);
-  for (uint64_t line : victims) f.log.event(err_class::Timeout, 1, kNoCqid, false, line);
+  for (uint64_t line : victims)
+    if (!victim_first || line != recorded_line) f.log.event(err_class::Timeout, 1, kNoCqid, false, line);
   f.log.orphaned(static_cast<int>(strong_cqids.size() + victims.size()));
   LogRegisters want = f.log.registers();
   int cls = -1;
