@@ -612,3 +612,63 @@ R31), and a second one the concrete mechanism with the new decisions (rows F1 to
      - medium
      - The owner register is set on the refill edge.
      - ``write_stall_reads_1``, the R27 write assertion
+
+R return on a complete burst
+----------------------------
+
+A trace of the mixed load showed each port's R return as the limit of the H2D half: a burst started on its first
+line and then held R while its later lines came from other banks. We now start a burst of 2 to 16 lines only when
+all its lines are in. One reviewer read that plan (rows G1 to G7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - G1
+     - A 64-line burst frees its first slot, a two-line burst of another ID takes it, and the long burst's later
+       lines raise the short burst's arrival count, so it is marked complete with none of its own lines in.
+     - high
+     - Only bursts of 2 to 16 lines count, through a per-slot counted bit, and the beat walker still checks the
+       filled bit of every line.
+     - assertions ``a_complete_filled`` and ``a_counted_filled``; no directed test of this case yet (listed)
+   * - G2
+     - An ID's head moves in the cycle its next burst's last line arrives, and the completion is lost, so the ID
+       is never ready again.
+     - high
+     - The per-ID bit is loaded from the count the new head burst holds after that edge, increment in flight
+       included.
+     - assertion ``a_complete_tracks`` (a build without the bypass failed it in ``mixed_wr_200``, ``mixed_bw`` and
+       ``rd_hit_miss_2``)
+   * - G3
+     - The line count is not in the beat-walk register file, and a FIXED burst or a narrow WRAP counted from its
+       byte span waits for lines that never come.
+     - high
+     - The count is the walker's own number of line operations, kept in flops.
+     - assertion ``a_count_ops``, ``rd_hit_miss_1`` and ``_2``
+   * - G4
+     - A read that fails with zero data reaches its slot by another path and is never counted.
+     - high
+     - None needed: every slot is filled only by the return network, one write per port per cycle, and the count
+       comes from that write.
+     - assertion ``a_rdret_once``, ``link_down_mid_traffic_1``
+   * - G5
+     - The change cannot lift ``mixed_bw`` to 80% if the write CQIDs then limit it.
+     - medium
+     - None: measured 82.4% in ``mixed_bw`` and 89.8% in ``mixed_wr_200``.
+     - ``mixed_bw``, ``mixed_wr_200``
+   * - G6
+     - In the cycle after a head move the walk register still holds the previous burst, so a short burst after a
+       long one is judged by the old length.
+     - low
+     - The counted bit is copied at the head move with the same bypass.
+     - assertion ``a_counted_filled``
+   * - G7
+     - A threshold above 128 lines deadlocks.
+     - low
+     - Elaboration fails for a threshold above the buffer size.
+     - ``make lint``
