@@ -642,6 +642,9 @@ Snoops, races and full queues:
        data.
    * - ``cp_snoop_meets_evict``
      - A snoop is taken for a line whose evict has not been answered.
+   * - ``c_wait_turn`` (``rtl/chk/iny_snp_chk.sv``)
+     - D2H Rsp sends a waiting-class response on its turn while a fast
+       response is ready.
    * - ``cp_bogus_data``
      - D2H Data goes out with Bogus set.
    * - ``cp_d2h_req_two_lanes``, ``cp_h2d_rsp_two_lanes``

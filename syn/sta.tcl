@@ -21,7 +21,7 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -digits
 # and report.py fails on it, so a renamed structure is noticed.
 set named_paths {
   {snoop_response_pick {cells u_snp.u_rsp_age.*} {}}
-  {tag_s2_compare_with_forwarding {} {cells u_tag.g_bank*.u_bank.u_lookup.s3*}}
+  {tag_s2_compare_with_forwarding {} {cells u_tag.g_bank*.u_bank.s3?*}}
   {axi_read_slot_next {cells u_axi_in_*.u_rd.slot_next*} {}}
   {write_tracker_retire_lanes {} {cells u_wb.u_retire.*}}
   {reorder_slot_to_macro_address {} {pins u_axi_in_*.u_rd.u_rob_data.*u_macro/*addr_in*}}
