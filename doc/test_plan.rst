@@ -642,7 +642,7 @@ Snoops, races and full queues:
        data.
    * - ``cp_snoop_meets_evict``
      - A snoop is taken for a line whose evict has not been answered.
-   * - ``c_wait_turn`` (``rtl/chk/iny_snp_chk.sv``)
+   * - ``cp_wait_turn`` (``rtl/chk/iny_snp_chk.sv``)
      - D2H Rsp sends a waiting-class response on its turn while a fast
        response is ready.
    * - ``cp_bogus_data``

@@ -149,7 +149,7 @@ module iny_snp_chk
                      ready_wait[i] |-> (other_sends[i] <= TurnPeriod * wait_sends[i] + TurnSends));
   end
 
-  c_wait_turn :
+  cp_wait_turn :
   cover property (@(posedge clk) disable iff (!rst_n || !link_active) take_wait && (ready_fast != '0));
 
   // RESPONSE AGE
