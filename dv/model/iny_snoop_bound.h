@@ -15,8 +15,6 @@ constexpr uint32_t kWakePerTake = 22;
 constexpr uint32_t kWakePerTurn = 9;
 constexpr uint64_t kInstallBase = 10;     // install leaves S3 within 10 + 5 r of the fill's last GO or H2D Data
 constexpr uint64_t kInstallPerFill = 5;   // r: older fills of the bank not yet installed
-// The harness's no-fill-pending figure still counts a fill as pending until 16 cycles after its last message.
-constexpr uint64_t kInstallBound = 16;
 
 enum class SnoopClass : uint8_t { Fast, Waiting, Either };
 

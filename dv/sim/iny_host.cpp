@@ -158,14 +158,24 @@ uint32_t HostModel::new_uqid() {
 }
 
 // The line stays in P until its install, which the ports do not show. The fill counts as pending until the
-// install bound after the read's last H2D message.
+// latest install that the specification allows after the read's last H2D message.
 bool HostModel::line_fill_pending(uint64_t line_addr, uint64_t cycle) const {
   auto it = lines_.find(line_addr);
   if (it == lines_.end()) return false;
-  if (it->second.fill_end && cycle <= it->second.fill_end + iny::kInstallBound) return true;
+  if (it->second.install_due && cycle <= it->second.install_due) return true;
   if (it->second.cqid < 0) return false;
   const Request &r = requests_[it->second.cqid];
   return r.read && !(r.go_done && (r.data_done || r.op == iny::d2h_req::RdOwnNoData));
+}
+
+// A bank installs its complete fills oldest first, each within 10 + 5 r cycles of its last message, r counting
+// the older fills of the bank that may still wait (interface specification, snoop latency).
+void HostModel::fill_complete(uint64_t line_addr, uint64_t cycle) {
+  std::vector<uint64_t> &due = installs_due_[iny::bank_of(line_addr) & 3];
+  due.erase(std::remove_if(due.begin(), due.end(), [&](uint64_t at) { return at < cycle; }), due.end());
+  const uint64_t latest = cycle + iny::kInstallBase + iny::kInstallPerFill * due.size();
+  due.push_back(latest);
+  info(line_addr).install_due = latest;
 }
 
 void HostModel::schedule(uint64_t at, uint32_t cqid, Event event) {
@@ -931,7 +941,7 @@ void HostModel::on_h2d_rsp(const RspMsg &msg, uint64_t cycle) {
     }
     LineInfo &li = info(r.line);
     li.go_at = cycle;
-    li.fill_end = cycle;
+    if (r.data_done || r.op == iny::d2h_req::RdOwnNoData) fill_complete(r.line, cycle);
     switch (msg.go_state) {
       case iny::go_state::M:
       case iny::go_state::E:
@@ -1008,7 +1018,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       Request &r = requests_[msg.cqid];
       if (r.busy && r.gen == msg.gen) {
         r.data_done = true;
-        if (r.read) info(r.line).fill_end = cycle;
+        if (r.read && r.go_done) fill_complete(r.line, cycle);
         if (r.read && r.fill >= 0) fill_log_[r.fill].data = cycle;
       }
       message_done(msg.cqid, msg.gen, cycle);

@@ -227,7 +227,7 @@ class HostModel {
     uint32_t snoop = 0;
     uint32_t pull = 0;
     uint64_t go_at = 0;           // last GO accepted for a read of the line
-    uint64_t fill_end = 0;        // last GO or H2D Data accepted for a read of the line
+    uint64_t install_due = 0;     // latest install of the line's last complete fill
   };
   struct Timed {
     uint64_t at;
@@ -271,6 +271,7 @@ class HostModel {
   uint32_t new_uqid();
   LineInfo &info(uint64_t line) { return lines_[line]; }
   bool line_fill_pending(uint64_t line, uint64_t cycle) const;
+  void fill_complete(uint64_t line, uint64_t cycle);
   void schedule(uint64_t at, uint32_t cqid, Event event);
   void run_event(const Timed &t, uint64_t cycle);
   bool answer_read(uint32_t cqid, uint64_t cycle);
@@ -336,6 +337,7 @@ class HostModel {
   // snoop latency and write round trips
   std::vector<iny::SnoopRecord> snoop_log_;
   std::vector<iny::FillRecord> fill_log_;
+  std::array<std::vector<uint64_t>, 4> installs_due_;  // per bank, latest installs of complete fills
   iny::RspClock rsp_clock_;
   std::unordered_map<uint64_t, WriteTrip> trips_;  // by request generation
 
