@@ -1961,10 +1961,20 @@ recorded. The sources, from lowest to highest, are:
 7. the CLFlush trackers, then CacheFlushed,
 8. the recovery sweep of banks 0 to 3.
 
-Each source passes at most one event per cycle to the log, so no two
-trackers of one source meet there. The order in which one source passes
-several events, such as read trackers of different banks that time out on
-one tick, is not specified. The H2D input passes its events in the
+Each source passes at most one event per cycle to the log. Trackers of one
+source that time out on the same tick are logged lowest CQID first, so
+``ERR_FIRST`` records the lowest CQID among them:
+
+- Read trackers are ordered by CQID over all four banks. A read tracker's
+  TIMEOUT is logged when its timeout install enters the bank, so the order
+  holds while no other operation of those banks waits in the bank ahead of
+  the timeout installs.
+- Write trackers holding a CQID are ordered by that CQID, and are logged
+  ahead of write trackers of the same tick that hold none. Those log ID 4095,
+  and their order among themselves is not specified.
+- CLFlush trackers are ordered by CQID, and CacheFlushed comes after them.
+
+The H2D input passes its events in the
 order given in `Illegal and late messages`_, so of two illegal messages it
 logs, the one accepted first, or on the lower lane in the same cycle, is
 recorded. Events of different sources reach the log after internal delays
