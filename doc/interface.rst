@@ -1961,18 +1961,20 @@ recorded. The sources, from lowest to highest, are:
 7. the CLFlush trackers, then CacheFlushed,
 8. the recovery sweep of banks 0 to 3.
 
-Each source passes at most one event per cycle to the log. Trackers of one
-source that time out on the same tick are logged lowest CQID first, so
-``ERR_FIRST`` records the lowest CQID among them:
+Each source passes at most one event per cycle to the log. Of the trackers
+of one source that time out on the same tick, the first one logged has the
+lowest CQID, so ``ERR_FIRST`` records it. The order of the others is not
+specified.
 
-- Read trackers are ordered by CQID over all four banks. A read tracker's
-  TIMEOUT is logged when its timeout install enters the bank, so the order
-  holds while no other operation of those banks waits in the bank ahead of
-  the timeout installs.
-- Write trackers holding a CQID are ordered by that CQID, and are logged
-  ahead of write trackers of the same tick that hold none. Those log ID 4095,
-  and their order among themselves is not specified.
-- CLFlush trackers are ordered by CQID, and CacheFlushed comes after them.
+- For read trackers the lowest CQID is taken over all four banks. A read
+  tracker's TIMEOUT is logged when its timeout install enters the bank, so
+  the rule holds while no other operation of those banks waits in the bank
+  ahead of the timeout installs.
+- For write trackers the lowest CQID is taken over the trackers that hold a
+  CQID when they time out. A write tracker that holds none logs ID 4095 and
+  comes after them.
+- For CLFlush trackers the lowest CQID is taken over the four of them, and
+  CacheFlushed comes after them.
 
 The H2D input passes its events in the
 order given in `Illegal and late messages`_, so of two illegal messages it
