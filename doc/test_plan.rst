@@ -399,6 +399,16 @@ An illegal message leaves its tracker as it was. These tests check that a
 GO_WritePull_Drop changes nothing until the legal answer arrives, and which
 error ERR_FIRST keeps when several reach the log together.
 
+For a tie of timeouts we allocate the trackers while ``TIMEOUT_TICK`` is 0,
+so their ages stay 0, and then write the tick. Part of the first batch,
+the lowest CQID among them first, is answered before a second batch is
+issued, so a young tracker can hold the lowest CQID of the tick. The host
+holds every other answer and no other operation runs in the banks. The
+expected record comes from the error-log model, which orders the trackers
+of one tick by CQID and puts unbound write trackers last. Each round prints
+how many trackers timed out within half a tick of the first timeout, and
+fails when that is not all of them or fewer than two.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 52 20
@@ -427,9 +437,19 @@ error ERR_FIRST keeps when several reach the log together.
        lanes (the lower CQID on either lane), an illegal drop for a held
        RdAny and a free-CQID message on the other lane, both orders, and an
        H2D Rsp with H2D Data. ERR_FIRST holds the message accepted first
-       (lane 0, then lane 1, then H2D Data), whatever the classes. Read
-       trackers of four banks, allocated with the ticks stopped, time out on
-       one tick: four TIMEOUT counts and one of them recorded.
+       (lane 0, then lane 1, then H2D Data), whatever the classes. Three
+       rounds of read misses in two to four banks, one to three in each,
+       and two rounds of three or four CLFlush writes of I lines, time out on
+       one tick. ERR_FIRST holds the lowest CQID of the tick.
+     - Error classes, Timeouts
+   * - ``wr_timeout_tie_1``, ``_2``
+     - Two rounds of two to eight strong and weak writes, full and
+       partial, time out on one tick, and ERR_FIRST holds the lowest CQID.
+       Then 64 bound and 4 to 8 unbound strong writes time out on one tick,
+       and the lowest bound CQID is recorded. Last, 64 bound trackers aged
+       ahead time out three or four ticks before 2 to 6 unbound ones, and
+       the second tick records ID 4095 with the line of one of them. Every
+       unbound write sends its request once after the late answers.
      - Error classes, Timeouts
 
 Write-tracker entries held by the banks

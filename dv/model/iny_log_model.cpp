@@ -1,5 +1,8 @@
 #include "iny_log_model.h"
 
+#include <algorithm>
+#include <utility>
+
 namespace iny {
 
 namespace {
@@ -32,6 +35,23 @@ void ErrorLogModel::event(int cls, uint64_t cycle, uint32_t id, bool id_is_uqid,
 void ErrorLogModel::events(int cls, uint64_t count, uint64_t cycle) {
   for (uint64_t n = 0; n < count && count_[cls] != kCountMax; ++n) event(cls, cycle);
   if (count) status_ |= 1u << cls;
+}
+
+std::vector<Expired> ErrorLogModel::tick_order(std::vector<Expired> trackers) {
+  std::stable_sort(trackers.begin(), trackers.end(), [](const Expired &a, const Expired &b) {
+    if (a.bound != b.bound) return a.bound;
+    return a.bound && a.cqid < b.cqid;
+  });
+  return trackers;
+}
+
+std::vector<Expired> ErrorLogModel::tick_timeouts(uint64_t source, uint64_t cycle, std::vector<Expired> trackers) {
+  trackers = tick_order(std::move(trackers));
+  for (size_t n = 0; n < trackers.size(); ++n) {
+    const Expired &t = trackers[n];
+    event(err_class::Timeout, cycle + n, t.bound ? t.cqid : kUnboundId, false, t.line, source);
+  }
+  return trackers;
 }
 
 void ErrorLogModel::clear_counts() {

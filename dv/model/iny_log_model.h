@@ -2,6 +2,7 @@
 #define INY_LOG_MODEL_H
 
 #include <cstdint>
+#include <vector>
 
 namespace iny {
 
@@ -34,6 +35,14 @@ struct LogRegisters {
   uint32_t orphans;
 };
 
+// A tracker that timed out on a tick. A write tracker that holds no CQID is unbound and logs ID 4095.
+struct Expired {
+  uint32_t cqid = 0;
+  bool bound = true;
+  uint64_t line = 0;
+};
+constexpr uint32_t kUnboundId = 4095;
+
 class ErrorLogModel {
  public:
   // One error event. id is a CQID or UQID, line the line address (byte address bits [51:6]) of the tracker,
@@ -44,6 +53,13 @@ class ErrorLogModel {
              uint64_t order = kNoOrder);
   static constexpr uint64_t kNoOrder = ~0ull;
   void events(int cls, uint64_t count, uint64_t cycle);  // many events with no ID or address
+
+  // TIMEOUT events of trackers of one source that time out on one tick. The source passes them one a cycle from
+  // `cycle` on, lowest CQID first and unbound write trackers last. The order among unbound trackers is not
+  // specified, so they keep the order given and the caller decides which one it expects first. Returns the
+  // trackers in the order logged.
+  std::vector<Expired> tick_timeouts(uint64_t source, uint64_t cycle, std::vector<Expired> trackers);
+  static std::vector<Expired> tick_order(std::vector<Expired> trackers);
 
   // APB writes
   void clear_count(int cls) { count_[cls] = 0; }

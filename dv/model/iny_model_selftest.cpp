@@ -1547,6 +1547,41 @@ int log_checks() {
   }
   {
     ErrorLogModel log;
+    log.tick_timeouts(err_source::ReadTrackers, 60,
+                      {{130, true, 0x21}, {69, true, 0x22}, {71, true, 0x23}, {66, true, 0x24}});
+    const LogRegisters r = log.registers();
+    expect(r.first_class == (1u << 31 | 7u | 66u << 16) && r.addr_lo == static_cast<uint32_t>(0x24ull << 6),
+           "read timeouts of one tick record the lowest CQID over the banks");
+    expect(r.count[7] == 4, "every read timeout of the tick is counted");
+    log.tick_timeouts(err_source::ReadTrackers, 70, {{3, true, 0x25}});
+    expect(log.registers().first_class == r.first_class, "a later tick keeps the record");
+  }
+  {
+    ErrorLogModel log;
+    const auto order = log.tick_timeouts(err_source::WriteTrackers, 80,
+                                         {{0, false, 0x31}, {301, true, 0x32}, {0, false, 0x33}, {262, true, 0x34}});
+    expect(log.registers().first_class == (1u << 31 | 7u | 262u << 16), "the lowest bound write CQID is recorded");
+    expect(order.size() == 4 && order[1].cqid == 301 && !order[2].bound && order[2].line == 0x31 &&
+               order[3].line == 0x33,
+           "bound write trackers come ahead of unbound ones, which keep the order given");
+    ErrorLogModel unbound;
+    unbound.tick_timeouts(err_source::WriteTrackers, 80, {{0, false, 0x33}, {0, false, 0x31}});
+    const LogRegisters u = unbound.registers();
+    expect(u.first_class == (1u << 31 | 7u | kUnboundId << 16) && u.addr_lo == static_cast<uint32_t>(0x33ull << 6),
+           "a tick of unbound write trackers only records ID 4095");
+  }
+  {
+    ErrorLogModel log;
+    log.tick_timeouts(err_source::ClflushTrackers, 90, {{323, true, 0x41}, {321, true, 0x42}, {322, true, 0x43}});
+    expect(log.registers().first_class == (1u << 31 | 7u | 321u << 16), "the lowest CLFlush CQID is recorded");
+    ErrorLogModel both;
+    both.tick_timeouts(err_source::ClflushTrackers, 90, {{322, true, 0x43}});
+    both.event(err_class::Timeout, 90, 299, false, 0x44, err_source::WriteTrackers);
+    expect(both.registers().first_class == (1u << 31 | 7u | 299u << 16),
+           "a write tracker of the same cycle comes ahead of a CLFlush tracker");
+  }
+  {
+    ErrorLogModel log;
     log.event(err_class::FlushError, 5, 9, false, 0x77);
     const LogRegisters r = log.registers();
     expect(r.first_class == (1u << 31 | 9u) && r.addr_lo == 0 && r.addr_hi == 0, "FLUSH_ERROR has no ID or address");

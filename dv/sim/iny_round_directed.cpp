@@ -490,76 +490,452 @@ bool tie_round(Bench &b, Frame &f, Rng &rng, int round, int kind, bool *met) {
   return !b.fatal();
 }
 
-// Read misses in every bank allocate with the ticks stopped, so their ages stay 0. TIMEOUT_TICK is then written
-// and all of them time out on one tick. The read trackers are one source, which passes one event a cycle in an
-// order the specification does not give, so the record may hold any of the four.
-bool tie_timeouts(Bench &b, Frame &f, Rng &rng, int round, uint32_t *recorded) {
+// TIMEOUTS ON ONE TICK
+// Trackers allocated while TIMEOUT_TICK is 0 keep age 0, so all of them time out on the first eighth tick once it is
+// written. A part of the first batch is answered before the second batch is issued, so the second batch reuses
+// freed CQIDs and the CQID order differs from the allocation order.
+constexpr uint64_t kGroupTick = 0xAA;
+
+struct Issued {
+  int port;
+  AxiBurst burst;
+};
+
+struct TickCase {
+  const char *what;
+  uint64_t source;
+  uint32_t tick;
+  bool writes_only;  // the host answers reads and holds write-tracker requests
+  std::vector<Issued> first;
+  int retire = 0;
+  std::vector<Issued> second;
+};
+
+struct TickResult {
+  int held = 0;
+  int on_tick = 0;
+  uint32_t recorded = 0;
+  uint32_t expected = 0;
+};
+
+int g_serial = 0;
+
+// A line no earlier step has touched.
+uint64_t fresh_line(int bank) {
+  const int n = g_serial++;
+  return bank_line(kGroupTick, bank, n % 64, 1 + n / 64);
+}
+
+uint64_t line_of(const Issued &op) { return op.burst.addr >> 6; }
+
+uint32_t first_id(const iny::LogRegisters &r) {
+  return (r.first_class & INY_ERR_FIRST_ID_MASK) >> INY_ERR_FIRST_ID_SHIFT;
+}
+
+bool wait_requests(Bench &b, size_t from, const std::vector<Issued> &ops, const char *what) {
+  return b.run_until([&] {
+    for (const Issued &op : ops)
+      if (!first_event(b.host, from, Link::D2hReq, line_of(op))) return false;
+    return true;
+  },
+                     4000, what);
+}
+
+// Operations since `from` on the given lines, answered SLVERR within half a tick of the first such answer.
+int count_on_tick(Bench &b, const Frame &f, size_t from, const std::vector<uint64_t> &lines, bool write,
+                  uint32_t tick, const char *what) {
+  uint64_t first = ~0ull;
+  std::vector<const Op *> ops;
+  for (uint64_t line : lines) {
+    const Op *op = f.probe.find(write, line, from);
+    if (!op || !op->answered || op->resp != iny::axi_resp::SLVERR) {
+      FAIL(b, "%s: operation on line 0x%llx %s", what, ull(line),
+           !op || !op->answered ? "not answered" : "answered OKAY, expected SLVERR from its timeout");
+      continue;
+    }
+    ops.push_back(op);
+    first = std::min(first, op->answer);
+  }
+  int n = 0;
+  for (const Op *op : ops) n += op->answer - first < tick / 2;
+  return n;
+}
+
+void report_tick(Bench &b, const char *what, const TickResult &r, const std::vector<iny::Expired> &order) {
+  constexpr size_t kShown = 12;
+  std::string cqids;
+  for (size_t n = 0; n < order.size() && n < kShown; ++n)
+    cqids += (n ? " " : "") + (order[n].bound ? std::to_string(order[n].cqid) : std::string("unbound"));
+  if (order.size() > kShown) cqids += " and " + std::to_string(order.size() - kShown) + " more";
+  printf("%s: %s: %d of %d trackers timed out on one tick (logged order %s), ERR_FIRST ID %u, expected %u\n",
+         g_test, what, r.on_tick, r.held, cqids.c_str(), r.recorded, r.expected);
+  if (r.on_tick < r.held) FAIL(b, "%s: %d of %d trackers timed out on one tick", what, r.on_tick, r.held);
+  if (r.on_tick < 2) FAIL(b, "%s: fewer than two trackers timed out on one tick, so no tie was checked", what);
+}
+
+bool tick_case(Bench &b, Frame &f, Rng &rng, const TickCase &c, TickResult *out) {
   HostModel &h = b.host;
-  constexpr uint32_t kTick = 300;
+  const bool write = c.first.front().burst.write;
   const size_t from = h.events.size();
   const size_t ops_from = f.probe.ops.size();
-  std::vector<uint64_t> lines;
-  const int first_bank = static_cast<int>(rng.below(4));
-  h.knobs.hold_answers = true;
-  for (int n = 0; n < 4; ++n) {
-    lines.push_back(bank_line(kGroupTie, (first_bank + n) % 4, 16 + round, 1));
-    b.engines[n]->push(read_burst(lines.back(), 9));
+  (c.writes_only ? h.knobs.hold_writes : h.knobs.hold_answers) = true;
+
+  // first batch, then a part of it answered
+  for (const Issued &op : c.first) b.engines[op.port]->push(op.burst);
+  if (!wait_requests(b, from, c.first, "the first batch of requests")) return false;
+  std::vector<Issued> held = c.first;
+  std::vector<uint64_t> retired;
+  for (int n = 0; n < c.retire; ++n) {
+    // the lowest CQID goes first, so a tracker of the second batch is likely to take it
+    size_t pick = rng.below(held.size());
+    if (n == 0)
+      for (size_t k = 0; k < held.size(); ++k)
+        if (first_event(h, from, Link::D2hReq, line_of(held[k]))->id <
+            first_event(h, from, Link::D2hReq, line_of(held[pick]))->id)
+          pick = k;
+    retired.push_back(line_of(held[pick]));
+    h.release_answer(retired.back(), b.cycle());
+    held.erase(held.begin() + static_cast<std::ptrdiff_t>(pick));
   }
   if (!b.run_until([&] {
-        for (uint64_t line : lines)
-          if (!first_event(h, from, Link::D2hReq, line)) return false;
+        for (uint64_t line : retired) {
+          const Op *op = f.probe.find(write, line, ops_from);
+          if (!op || !op->answered) return false;
+        }
         return true;
       },
-                   3000, "the four read requests"))
+                   6000, "the answered part of the first batch"))
     return false;
-  b.run(16);
+  for (uint64_t line : retired) {
+    const Op *op = f.probe.find(write, line, ops_from);
+    if (op->resp != iny::axi_resp::OKAY)
+      FAIL(b, "%s: answered operation on line 0x%llx failed", c.what, ull(line));
+  }
+
+  // second batch
+  b.run(32);
+  const size_t second_from = h.events.size();
+  for (const Issued &op : c.second) b.engines[op.port]->push(op.burst);
+  if (!wait_requests(b, second_from, c.second, "the second batch of requests")) return false;
+  held.insert(held.end(), c.second.begin(), c.second.end());
+
+  // the tick
+  b.run(200);
   clear_log(b, f.log);
-  set_tick(b, kTick);
+  set_tick(b, c.tick);
   const uint64_t ticking = b.cycle();
-  if (!b.run_until([&] { return f.probe.answered(ops_from) >= lines.size(); }, 9 * kTick + 200,
-                   "the four timeouts"))
+  std::vector<uint64_t> lines;
+  for (const Issued &op : held) lines.push_back(line_of(op));
+  if (!b.run_until([&] {
+        for (uint64_t line : lines) {
+          const Op *op = f.probe.find(write, line, ops_from);
+          if (!op || !op->answered) return false;
+        }
+        return true;
+      },
+                   9 * c.tick + 600, "the timeouts"))
     return false;
   set_tick(b, 0);
   b.run(40);
 
-  // one candidate record per read
-  std::vector<ErrorLogModel> candidates;
-  for (size_t k = 0; k < lines.size(); ++k) {
-    candidates.push_back(f.log);
-    ErrorLogModel &c = candidates.back();
-    const uint32_t cqid = first_event(h, from, Link::D2hReq, lines[k])->id;
-    c.event(err_class::Timeout, arrival(ticking, 0), cqid, false, lines[k], iny::err_source::ReadTrackers);
-    for (size_t m = 0; m < lines.size(); ++m)
-      if (m != k)
-        c.event(err_class::Timeout, arrival(ticking, 1), first_event(h, from, Link::D2hReq, lines[m])->id, false,
-                lines[m], iny::err_source::ReadTrackers);
-    c.orphaned(4);
-  }
+  std::vector<iny::Expired> trackers;
   for (uint64_t line : lines) {
-    const Op *op = f.probe.find(false, line, ops_from);
-    if (!op || op->resp != iny::axi_resp::SLVERR)
-      FAIL(b, "tie round %d: read of line 0x%llx did not time out", round, ull(line));
+    const LinkEvent *request = first_event(h, from, Link::D2hReq, line);
+    trackers.push_back({request->id, true, line});
   }
+  const std::vector<iny::Expired> order = f.log.tick_timeouts(c.source, ticking, trackers);
+  f.log.orphaned(static_cast<int>(trackers.size()));
+  out->held = static_cast<int>(trackers.size());
+  out->on_tick = count_on_tick(b, f, ops_from, lines, write, c.tick, c.what);
+  out->expected = order.front().cqid;
+  out->recorded = first_id(read_log(b));
+  report_tick(b, c.what, *out, order);
+  expect_log(b, g_test, f.log, c.what);
+
+  // the late answers free the orphans
+  clear_log(b, f.log);
+  release_all(b);
+  if (!settle(b, 20000, "the late answers")) return false;
+  b.run(32);
+  f.log.orphan_freed(static_cast<int>(trackers.size()));
+  expect_log(b, g_test, f.log, (std::string(c.what) + ", after the late answers").c_str());
+  return !b.fatal();
+}
+
+// Two to four banks take one to three read misses each. The CQIDs of one tick then span the banks and several
+// trackers of one bank.
+TickCase read_case(Rng &rng) {
+  TickCase c{"read trackers", iny::err_source::ReadTrackers, 300, false, {}, 0, {}};
+  std::vector<int> banks = {0, 1, 2, 3};
+  for (int n = 3; n > 0; --n) std::swap(banks[n], banks[rng.below(n + 1)]);
+  banks.resize(2 + rng.below(3));
+  int n = 0;
+  auto add = [&](std::vector<Issued> &batch, int bank) {
+    batch.push_back({n % kPorts, read_burst(fresh_line(bank), static_cast<uint8_t>(4 + n / kPorts))});
+    ++n;
+  };
+  for (int bank : banks)
+    for (int k = 1 + static_cast<int>(rng.below(3)); k > 0; --k) add(c.first, bank);
+  c.retire = static_cast<int>(rng.below(c.first.size()));
+  for (int k = 1 + static_cast<int>(rng.below(3)); k > 0; --k) add(c.second, banks[rng.below(banks.size())]);
+  return c;
+}
+
+// Three or four CLFlush writes of lines in I, one or two of them answered, then as many more as there are free
+// CLFlush trackers.
+TickCase clflush_case(Rng &rng) {
+  TickCase c{"CLFlush trackers", iny::err_source::ClflushTrackers, 300, false, {}, 0, {}};
+  const int first = 3 + static_cast<int>(rng.below(2));
+  for (int n = 0; n < first; ++n)
+    c.first.push_back({n % kPorts, write_of(rng, fresh_line(static_cast<int>(rng.below(4))), 8,
+                                            iny::write_class::Flush)});
+  c.retire = 1 + static_cast<int>(rng.below(2));
+  const int second = 1 + static_cast<int>(rng.below(4 - first + c.retire));
+  for (int n = 0; n < second; ++n)
+    c.second.push_back({(first + n) % kPorts, write_of(rng, fresh_line(static_cast<int>(rng.below(4))), 9,
+                                                       iny::write_class::Flush)});
+  return c;
+}
+
+// Three to six strong and weak writes, full and partial, some of them answered, then one to three more.
+TickCase write_case(Rng &rng) {
+  TickCase c{"write trackers", iny::err_source::WriteTrackers, 512, true, {}, 0, {}};
+  int n = 0;
+  auto add = [&](std::vector<Issued> &batch) {
+    const uint32_t cls = rng.below(2) ? iny::write_class::Strong : iny::write_class::Weak;
+    const uint64_t line = fresh_line(static_cast<int>(rng.below(4)));
+    batch.push_back({n % kPorts, write_of(rng, line, static_cast<uint8_t>(n / kPorts), cls, rng.below(2) != 0)});
+    ++n;
+  };
+  for (int k = 3 + static_cast<int>(rng.below(4)); k > 0; --k) add(c.first);
+  c.retire = 1 + static_cast<int>(rng.below(c.first.size() - 1));
+  for (int k = 1 + static_cast<int>(rng.below(3)); k > 0; --k) add(c.second);
+  return c;
+}
+
+// BOUND AND UNBOUND WRITE TRACKERS
+// Full strong writes beyond the 64 write CQIDs leave trackers that hold no CQID. The host holds every write
+// answer, so the 64 bound ones stay bound.
+constexpr uint32_t kWriteTick = 1024;
+constexpr int kWriteCqids = 64;
+
+uint64_t w_beats(const Bench &b) {
+  uint64_t w = 0;
+  for (const auto &engine : b.engines) w += engine->stats.w;
+  return w;
+}
+
+// Pushes full strong writes and waits for every W beat and the allocation allowance after it.
+bool push_strong(Bench &b, Rng &rng, int count, std::vector<uint64_t> *lines) {
+  const uint64_t before = w_beats(b);
+  for (int n = 0; n < count; ++n) {
+    lines->push_back(fresh_line((n / kPorts) % 4));
+    const uint8_t id = static_cast<uint8_t>((n / kPorts) % kAxiIds);
+    b.engines[n % kPorts]->push(write_of(rng, lines->back(), id, iny::write_class::Strong));
+  }
+  if (!b.run_until([&] { return w_beats(b) >= before + static_cast<uint64_t>(count); }, 6000, "the W beats"))
+    return false;
+  b.run(200);
+  return true;
+}
+
+bool all_answered(const Frame &f, size_t from, const std::vector<uint64_t> &lines) {
+  for (uint64_t line : lines) {
+    const Op *op = f.probe.find(true, line, from);
+    if (!op || !op->answered) return false;
+  }
+  return true;
+}
+
+// Eight strong writes, four of them answered, so the writes pushed next take the freed CQIDs out of order. The
+// four still held are added to the lines.
+bool churn_strong(Bench &b, Frame &f, Rng &rng, std::vector<uint64_t> *lines) {
+  HostModel &h = b.host;
+  const size_t from = h.events.size();
+  const size_t ops_from = f.probe.ops.size();
+  std::vector<uint64_t> pushed;
+  if (!push_strong(b, rng, 8, &pushed)) return false;
+  if (!b.run_until([&] {
+        for (uint64_t line : pushed)
+          if (!first_event(h, from, Link::D2hReq, line)) return false;
+        return true;
+      },
+                   4000, "the eight write requests"))
+    return false;
+  std::vector<uint64_t> answered;
+  for (int n = 0; n < 4; ++n) {
+    const size_t pick = rng.below(pushed.size());
+    answered.push_back(pushed[pick]);
+    h.release_answer(pushed[pick], b.cycle());
+    pushed.erase(pushed.begin() + static_cast<std::ptrdiff_t>(pick));
+  }
+  if (!b.run_until([&] { return all_answered(f, ops_from, answered); }, 6000, "the four answered writes"))
+    return false;
+  lines->insert(lines->end(), pushed.begin(), pushed.end());
+  b.run(32);
+  return true;
+}
+
+size_t with_request(const HostModel &h, size_t from, const std::vector<uint64_t> &lines) {
+  size_t n = 0;
+  for (uint64_t line : lines) n += first_event(h, from, Link::D2hReq, line) != nullptr;
+  return n;
+}
+
+std::vector<iny::Expired> expired_writes(const HostModel &h, size_t from, const std::vector<uint64_t> &lines) {
+  std::vector<iny::Expired> list;
+  for (uint64_t line : lines) {
+    const LinkEvent *request = first_event(h, from, Link::D2hReq, line);
+    list.push_back({request ? request->id : 0, request != nullptr, line});
+  }
+  return list;
+}
+
+// The held requests are answered, every unbound tracker then takes a CQID and sends its request once, and the
+// orphans leave ORPHAN_COUNT.
+bool free_writes(Bench &b, Frame &f, const std::vector<uint64_t> &unbound, int orphans, const char *what) {
+  HostModel &h = b.host;
+  clear_log(b, f.log);
+  const size_t late_from = h.events.size();
+  release_all(b);
+  if (!settle(b, 60000, "the late write answers")) return false;
+  b.run(32);
+  for (uint64_t line : unbound) {
+    const size_t sent = events_of(h, late_from, Link::D2hReq, line, iny::d2h_req::ItoMWr).size();
+    if (sent != 1) FAIL(b, "%s: timed-out write without a CQID on line 0x%llx sent %zu requests once CQIDs were free",
+                        what, ull(line), sent);
+  }
+  f.log.orphan_freed(orphans);
+  expect_log(b, g_test, f.log, (std::string(what) + ", after the late answers").c_str());
+  return !b.fatal();
+}
+
+// 64 bound and 4 to 8 unbound write trackers time out on one tick. The lowest bound CQID is recorded.
+bool mixed_tick(Bench &b, Frame &f, Rng &rng, TickResult *out) {
+  HostModel &h = b.host;
+  const char *what = "bound and unbound write trackers";
+  h.knobs.hold_writes = true;
+  const size_t from = h.events.size();
+  const size_t ops_from = f.probe.ops.size();
+  std::vector<uint64_t> lines;
+  if (!churn_strong(b, f, rng, &lines) ||
+      !push_strong(b, rng, kWriteCqids + static_cast<int>(rng.below(5)), &lines))
+    return false;
+  if (!b.run_until([&] { return with_request(h, from, lines) >= static_cast<size_t>(kWriteCqids); }, 4000,
+                   "the 64 write requests"))
+    return false;
+  b.run(100);
+  const std::vector<iny::Expired> trackers = expired_writes(h, from, lines);
+  std::vector<uint64_t> unbound;
+  for (const iny::Expired &t : trackers)
+    if (!t.bound) unbound.push_back(t.line);
+  if (lines.size() - unbound.size() != static_cast<size_t>(kWriteCqids))
+    FAIL(b, "%s: %zu of %zu strong writes sent a request, expected %d", what, lines.size() - unbound.size(),
+         lines.size(), kWriteCqids);
+
+  clear_log(b, f.log);
+  set_tick(b, kWriteTick);
+  const uint64_t ticking = b.cycle();
+  if (!b.run_until([&] { return all_answered(f, ops_from, lines); }, 9 * kWriteTick + 800, "the write timeouts"))
+    return false;
+  set_tick(b, 0);
+  b.run(40);
+
+  const std::vector<iny::Expired> order = f.log.tick_timeouts(iny::err_source::WriteTrackers, ticking, trackers);
+  f.log.orphaned(static_cast<int>(trackers.size()));
+  out->held = static_cast<int>(trackers.size());
+  out->on_tick = count_on_tick(b, f, ops_from, lines, true, kWriteTick, what);
+  out->expected = order.front().bound ? order.front().cqid : iny::kUnboundId;
+  out->recorded = first_id(read_log(b));
+  report_tick(b, what, *out, order);
+  expect_log(b, g_test, f.log, what);
+  return free_writes(b, f, unbound, out->held, what);
+}
+
+// 64 bound trackers are aged four or five ticks before 2 to 6 unbound ones are allocated, so the bound ones time
+// out three or four ticks ahead of the unbound ones. The second tick has only unbound trackers, and records
+// ID 4095 with the line of one of them.
+bool unbound_tick(Bench &b, Frame &f, Rng &rng, TickResult *bound_out, TickResult *unbound_out) {
+  HostModel &h = b.host;
+  h.knobs.hold_writes = true;
+  const size_t from = h.events.size();
+  const size_t ops_from = f.probe.ops.size();
+  std::vector<uint64_t> bound_lines, unbound_lines;
+  if (!churn_strong(b, f, rng, &bound_lines) || !push_strong(b, rng, kWriteCqids - 4, &bound_lines)) return false;
+  if (!b.run_until([&] { return with_request(h, from, bound_lines) == bound_lines.size(); }, 4000,
+                   "the 64 write requests"))
+    return false;
+  set_tick(b, kWriteTick);
+  b.run(4 * kWriteTick + kWriteTick / 2);
+  set_tick(b, 0);
+  if (!push_strong(b, rng, 2 + static_cast<int>(rng.below(5)), &unbound_lines)) return false;
+  if (with_request(h, from, unbound_lines) != 0)
+    FAIL(b, "a strong write sent its request while every write CQID was held");
+
+  // the bound trackers
+  const char *bound_what = "bound write trackers aged ahead";
+  clear_log(b, f.log);
+  set_tick(b, kWriteTick);
+  const uint64_t ticking = b.cycle();
+  if (!b.run_until([&] { return all_answered(f, ops_from, bound_lines); }, 5 * kWriteTick + 800,
+                   "the timeouts of the bound writes"))
+    return false;
+  b.run(40);
+  for (uint64_t line : unbound_lines)
+    if (const Op *op = f.probe.find(true, line, ops_from); op && op->answered)
+      FAIL(b, "write to line 0x%llx without a CQID timed out with the aged trackers", ull(line));
+  const std::vector<iny::Expired> bound = expired_writes(h, from, bound_lines);
+  const std::vector<iny::Expired> order = f.log.tick_timeouts(iny::err_source::WriteTrackers, ticking, bound);
+  f.log.orphaned(static_cast<int>(bound.size()));
+  bound_out->held = static_cast<int>(bound.size());
+  bound_out->on_tick = count_on_tick(b, f, ops_from, bound_lines, true, kWriteTick, bound_what);
+  bound_out->expected = order.front().cqid;
+  bound_out->recorded = first_id(read_log(b));
+  report_tick(b, bound_what, *bound_out, order);
+  expect_log(b, g_test, f.log, bound_what);
+
+  // the unbound trackers, on a later tick
+  const char *unbound_what = "unbound write trackers";
+  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
+  f.log.clear_first();
+  const uint64_t later = b.cycle();
+  if (!b.run_until([&] { return all_answered(f, ops_from, unbound_lines); }, 6 * kWriteTick + 800,
+                   "the timeouts of the unbound writes"))
+    return false;
+  set_tick(b, 0);
+  b.run(40);
+  std::vector<iny::Expired> unbound;
+  for (uint64_t line : unbound_lines) unbound.push_back({0, false, line});
+  f.log.orphaned(static_cast<int>(unbound.size()));
+
+  // the order among unbound trackers is not specified, so any of them may be recorded
   const iny::LogRegisters seen = read_log(b);
+  std::vector<iny::ErrorLogModel> candidates;
+  std::vector<iny::Expired> logged;
+  for (size_t k = 0; k < unbound.size(); ++k) {
+    std::vector<iny::Expired> rotated = unbound;
+    std::rotate(rotated.begin(), rotated.begin() + static_cast<std::ptrdiff_t>(k), rotated.end());
+    candidates.push_back(f.log);
+    logged = candidates.back().tick_timeouts(iny::err_source::WriteTrackers, later, rotated);
+  }
+  unbound_out->held = static_cast<int>(unbound.size());
+  unbound_out->on_tick = count_on_tick(b, f, ops_from, unbound_lines, true, kWriteTick, unbound_what);
+  unbound_out->expected = iny::kUnboundId;
+  unbound_out->recorded = first_id(seen);
+  report_tick(b, unbound_what, *unbound_out, logged);
   bool matched = false;
   for (size_t k = 0; k < candidates.size() && !matched; ++k)
-    if (!ErrorLogModel::differs(candidates[k].registers(), seen, nullptr)) {
+    if (!iny::ErrorLogModel::differs(candidates[k].registers(), seen, nullptr)) {
       matched = true;
       f.log = candidates[k];
-      *recorded = first_event(h, from, Link::D2hReq, lines[k])->id;
     }
   if (!matched) {
-    FAIL(b, "tie round %d, four TIMEOUTs on one tick: the log matches none of the four reads", round);
+    FAIL(b, "%s: the log matches none of the %zu unbound trackers", unbound_what, unbound.size());
     print_log(g_test, "expected one of", candidates[0].registers());
     print_log(g_test, "seen", seen);
     f.log = candidates[0];
   }
-
-  // the late answers free the orphans
-  release_all(b);
-  if (!settle(b, 20000, "the late answers")) return false;
-  f.log.orphan_freed(4);
-  return !b.fatal();
+  return free_writes(b, f, unbound_lines, bound_out->held + unbound_out->held, unbound_what);
 }
 
 // WRITE TRACKERS TAKEN BY FOUR BANKS AT ONCE
@@ -1013,7 +1389,7 @@ bool body_drop_free_cqid(Bench &b, Rng &rng) {
 // Two illegal H2D messages of one class in one cycle, on both H2D Rsp lanes and on H2D Rsp and Data, and an
 // illegal drop for a held RdAny beside an illegal message for a free CQID on the other lane, in both lane orders.
 // ERR_FIRST must hold the message accepted first, lane 0 ahead of lane 1 ahead of H2D Data. Then read trackers
-// of every bank time out on one tick.
+// of several banks and CLFlush trackers time out on one tick, and ERR_FIRST must hold the lowest CQID.
 bool body_err_first_tie(Bench &b, Rng &rng) {
   Frame f;
   begin(b, f, "err_first_tie");
@@ -1025,14 +1401,44 @@ bool body_err_first_tie(Bench &b, Rng &rng) {
       met += one_cycle;
     }
   if (met == 0) FAIL(b, "no pair of messages met in one cycle, so no tie was checked");
-  std::string timeouts;
-  for (int k = 0; k < 2; ++k) {
-    uint32_t recorded = 0;
-    if (!tie_timeouts(b, f, rng, round++, &recorded)) return false;
-    timeouts += (k ? ", " : "") + std::to_string(recorded);
+
+  std::string ticks;
+  for (int k = 0; k < 5; ++k) {
+    const TickCase c = k < 3 ? read_case(rng) : clflush_case(rng);
+    TickResult r;
+    if (!tick_case(b, f, rng, c, &r)) return false;
+    ticks += std::string(ticks.empty() ? "" : ", ") + (k < 3 ? "read " : "CLFlush ") + std::to_string(r.recorded) +
+             "/" + std::to_string(r.expected);
   }
-  printf("%s: %d message pairs, %d in one cycle; four TIMEOUTs on one tick recorded CQID %s\n", g_test, round - 2,
-         met, timeouts.c_str());
+  printf("%s: %d message pairs, %d in one cycle; ticks recorded/expected CQID %s\n", g_test, round, met,
+         ticks.c_str());
+  return wrap_up(b, f);
+}
+
+// WRITE TRACKERS THAT TIME OUT ON ONE TICK
+// Strong and weak writes whose requests the host holds time out on one tick, and ERR_FIRST must hold the lowest
+// CQID. With more writes than write CQIDs, the bound trackers must be recorded ahead of the unbound ones of the
+// same tick, and a tick of unbound trackers alone must record ID 4095.
+bool body_wr_timeout_tie(Bench &b, Rng &rng) {
+  Frame f;
+  begin(b, f, "wr_timeout_tie");
+  std::string ticks;
+  auto note = [&](const char *what, const TickResult &r) {
+    ticks += std::string(ticks.empty() ? "" : ", ") + what + " " + std::to_string(r.recorded) + "/" +
+             std::to_string(r.expected);
+  };
+  for (int k = 0; k < 2; ++k) {
+    TickResult r;
+    if (!tick_case(b, f, rng, write_case(rng), &r)) return false;
+    note("bound", r);
+  }
+  TickResult mixed, aged, later;
+  if (!mixed_tick(b, f, rng, &mixed)) return false;
+  note("mixed", mixed);
+  if (!unbound_tick(b, f, rng, &aged, &later)) return false;
+  note("aged", aged);
+  note("unbound", later);
+  printf("%s: ticks recorded/expected ID %s\n", g_test, ticks.c_str());
   return wrap_up(b, f);
 }
 
