@@ -548,18 +548,42 @@ after the arbiter. A pull held back that way has already read the buffer row and
 
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
 answer decode reads. Lane 0 of the retire stage serves the even trackers and lane 1 the odd ones. The bound CQID
-has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read at the lane's pick.
-
-Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events enter the unit's error
-queue, which drains one event a cycle, and a lane offers a timeout only while the queue has room. The room is
-registered, so it is judged on the count of the cycle before and leaves space for the four events that can be
-staged meanwhile, which makes it 8 of the 16 entries. When many trackers time out on one tick the answers therefore
-leave at about one a cycle, within the two cycles per tracker that the interface specification allows. A retirement
-in the first cycle of recovery, which the registered abort does not see yet, takes its SLVERR from the live link
-state.
+has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read in the retirement cycle.
 
 GO_WritePull_Drop is an answer of CleanEvict alone. On any other write tracker the decode logs it as ILLEGAL_DROP
 with the tracker's line and changes nothing, and the tracker completes on a later legal answer or times out.
+
+Retire pick
+^^^^^^^^^^^
+
+Each cycle a retire lane either retires a tracker or answers a timeout, and the pick is registered. A tracker picked
+in cycle c retires in c+1. Its ``retiring`` bit is high in that cycle, its busy flag clears at the end of it, and
+the entry is free from c+2. A timeout picked in c orphans its tracker in c+1 in the same way. The retiring vector
+that every bank reads in S2 and S3 is therefore a register. We added this stage because the two 40-wide picks,
+started at the error-queue room and the ready flags, ran on through the retiring vector into the tag compare, the
+replay wake and the S3 victim choice of every bank, and that path missed 425 MHz by about 0.8 ns.
+
+A tracker picked in c is still busy and ready in c+1, so the picks of c+1 leave it out. The pick fixes its kind
+(retirement or timeout), whether a timeout logs a CQID (the tracker was bound at the pick) and whether a retirement
+belongs to an abort, which is what makes it log DIRTY_LOST. Everything else works from the registered pick as
+before: the weak-slot return and the free vector in the retirement cycle, the lane field reads in that cycle, and
+the completion and the CQID return one cycle later. A completion takes its error from the abort and the link state
+of the retirement cycle, so a retirement in the first cycle of recovery, which the registered abort does not see
+yet, still gets SLVERR. The races around the extra cycle resolve as follows:
+
+- A timeout whose tracker gets its last answer in the cycle after the pick is still orphaned. The tracker is done
+  and orphaned a cycle later and retires without a second completion.
+- An abort that arrives between pick and retirement does not stop it. A timeout then answers with SLVERR and logs
+  TIMEOUT, and its orphan retires in the abort like every other tracker.
+- A tracker bound in the cycle of its timeout pick logs ID 4095, because it was not bound at the pick.
+
+TIMEOUT and DIRTY_LOST events enter the unit's error queue, which drains one event a cycle, and a lane picks a
+timeout or a dirty-lost retirement only while the queue has room. An event reaches the queue two cycles after its
+pick, and the room is registered a cycle before the pick. It therefore counts the queue, the event stage and the
+events of the registered picks, and reserves the answers of the current cycle and every push (four) of each of the
+next two cycles. A pick is allowed while that count is at most 6 of the 16 entries, which still keeps the queue
+from running dry while events wait. When many trackers time out on one tick the answers therefore leave at about one
+a cycle, within the two cycles per tracker that the interface specification allows.
 
 Flows
 -----

@@ -62,6 +62,10 @@ module iny_wb_chk
     // timeouts and orphans
     input logic  [NumWrTrk-1:0] orphaned,
     input logic  [NumWrTrk-1:0] orphan_take,
+    input logic  [NumWrTrk-1:0] done,
+    input logic  [NumWrTrk-1:0] timeout_ready,
+    input logic  [NumWrTrk-1:0] retire_pick,
+    input logic  [NumWrTrk-1:0] timeout_pick,
     input logic  [NumWrTrk-1:0] complete,
     input logic  [NumWrTrk-1:0] weak_write,
     input port_t                cmpl_port    [NumWrTrk],
@@ -73,7 +77,12 @@ module iny_wb_chk
     input wr_cqid_t                 bind_cqid,
     input wr_trk_t                  bind_idx,
     input logic     [          1:0] release_valid,
-    input wr_cqid_t                 release_cqid [2]
+    input wr_cqid_t                 release_cqid [2],
+
+    // error queue of the retire stage
+    input int unsigned err_depth,
+    input int unsigned err_count,
+    input int unsigned err_pushed
 );
 
   // LANE PICKS
@@ -526,6 +535,39 @@ module iny_wb_chk
   a_err_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) err_drop == '0);
 
+  // REGISTERED PICK
+  // A lane picks from the ready flags, and the tracker retires or is orphaned in the next cycle.
+  logic [NumWrTrk-1:0] retire_pick_q;
+  logic [NumWrTrk-1:0] timeout_pick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_pick_q  <= '0;
+      timeout_pick_q <= '0;
+    end else begin
+      retire_pick_q  <= retire_pick;
+      timeout_pick_q <= timeout_pick;
+    end
+  end
+
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((retire_pick & ~done) == '0) && ((timeout_pick & ~timeout_ready) == '0));
+
+  a_pick_retires_it :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (retiring == retire_pick_q) && (orphan_take == timeout_pick_q));
+
+  a_pick_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((retire_pick | timeout_pick) & (retiring | orphan_take)) == '0);
+
+  a_retire_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) (retiring != '0) |=> (busy & $past(retiring)) == '0);
+
+  a_err_queue_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) err_count + err_pushed <= err_depth);
+
   // WRITE CQIDS
   // Shadow of the CQID each tracker holds, built from the bind events alone.
   wr_cqid_t                 shadow_cqid     [NumWrTrk];
@@ -687,6 +729,10 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .match_idx        (wt.match_idx),
     .orphaned         (orphaned),
     .orphan_take      (orphan_take),
+    .done             (done),
+    .timeout_ready    (timeout_ready),
+    .retire_pick      (u_retire.retire_pick),
+    .timeout_pick     (u_retire.timeout_pick),
     .complete         (complete),
     .weak_write       (weak_write),
     .cmpl_port        (u_entry.cmpl_port),
@@ -696,5 +742,8 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .bind_cqid        (h2d_wt.bind_cqid),
     .bind_idx         (h2d_wt.bind_idx),
     .release_valid    (release_valid),
-    .release_cqid     (release_cqid)
+    .release_cqid     (release_cqid),
+    .err_depth        (u_retire.ErrDepth),
+    .err_count        (32'(u_retire.err_count)),
+    .err_pushed       (32'(u_retire.stage_count))
 );

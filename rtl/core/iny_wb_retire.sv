@@ -56,6 +56,7 @@ module iny_wb_retire
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
   localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
   localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
+  localparam int unsigned ErrReserve = NumLanes + 2 * ErrPushes;
 
   typedef logic [LaneTrk-1:0] lane_vec_t;
   typedef logic [LaneTrkW-1:0] lane_slot_t;
@@ -83,28 +84,26 @@ module iny_wb_retire
   endfunction
 
   // RETIRE LANES
-  // A lane either retires a tracker or answers the AXI write of a timed-out one, and a tracker
-  // ready to retire goes first. Timeouts and the dirty-lost retirements of an abort wait for room
-  // in the error queue. The picks see registered state only.
-  logic       [NumWrTrk-1:0] retire_req;
-  logic       [NumWrTrk-1:0] timeout_req;
-  logic       [NumWrTrk-1:0] lane_req;
-  logic                      err_room_retire;
-  logic                      err_room_answer;
-  lane_vec_t                 lane_gnt        [NumLanes];
-  lane_slot_t                lane_slot       [NumLanes];
-  logic       [NumLanes-1:0] lane_valid;
-  logic       [NumLanes-1:0] lane_retire;
-  logic       [NumLanes-1:0] lane_timeout;
-  logic       [NumLanes-1:0] pick_complete;
-  logic       [NumLanes-1:0] pick_orphaned;
-  logic       [NumLanes-1:0] pick_error;
-  logic       [NumLanes-1:0] pick_weak;
-  logic       [NumLanes-1:0] pick_bound;
-  logic       [NumLanes-1:0] pick_dirty_lost;
+  // A lane either retires a tracker or answers the AXI write of a timed-out one. Timeouts and the
+  // dirty-lost retirements of an abort wait for room in the error queue. The picks see registered
+  // state only, and a tracker picked in the cycle before is left out, because it is still busy
+  // while its pick is registered.
+  logic      [NumWrTrk-1:0] picked;
+  logic      [NumWrTrk-1:0] retire_req;
+  logic      [NumWrTrk-1:0] timeout_req;
+  logic      [NumWrTrk-1:0] lane_req;
+  logic                     err_room_retire;
+  logic                     err_room_answer;
+  lane_vec_t                lane_gnt        [NumLanes];
+  logic      [NumLanes-1:0] lane_valid;
+  logic      [NumLanes-1:0] lane_retire;
+  logic      [NumLanes-1:0] lane_push;
+  logic      [NumWrTrk-1:0] retire_pick;
+  logic      [NumWrTrk-1:0] timeout_pick;
 
-  assign retire_req = done & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
-  assign timeout_req = (abort || !err_room_retire) ? '0 : (timeout_ready & ~retire_req);
+  assign picked = retire | orphan_take;
+  assign retire_req = done & ~picked & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
+  assign timeout_req = (abort || !err_room_retire) ? '0 : (timeout_ready & ~done & ~picked);
   assign lane_req = retire_req | timeout_req;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
@@ -118,41 +117,88 @@ module iny_wb_retire
         .grant  (lane_gnt[lane])
     );
 
-    assign lane_slot[lane] = onehot_slot(lane_gnt[lane]);
-    assign lane_valid[lane] = (lane_gnt[lane] != '0);
+    assign lane_valid[lane]  = (lane_gnt[lane] != '0);
     assign lane_retire[lane] = ((lane_gnt[lane] & lane_bits(retire_req, lane)) != '0);
-    assign lane_timeout[lane] = lane_valid[lane] && !lane_retire[lane];
-    assign pick_complete[lane] = ((lane_gnt[lane] & lane_bits(complete, lane)) != '0);
-    assign pick_orphaned[lane] = ((lane_gnt[lane] & lane_bits(orphaned, lane)) != '0);
-    assign pick_error[lane] = ((lane_gnt[lane] & lane_bits(error, lane)) != '0);
-    assign pick_weak[lane] = ((lane_gnt[lane] & lane_bits(weak_write, lane)) != '0);
-    assign pick_bound[lane] = ((lane_gnt[lane] & lane_bits(bound, lane)) != '0);
-    assign pick_dirty_lost[lane] = ((lane_gnt[lane] & lane_bits(dirty_lost, lane)) != '0);
-    assign weak_retire[lane] = lane_retire[lane] && pick_weak[lane];
+    assign lane_push[lane]   = lane_valid[lane] && (!lane_retire[lane] || abort);
 
     for (genvar i = 0; i < LaneTrk; i++) begin : g_slot
-      assign retire[NumLanes*i+lane]      = lane_gnt[lane][i] && retire_req[NumLanes*i+lane];
-      assign orphan_take[NumLanes*i+lane] = lane_gnt[lane][i] && !retire_req[NumLanes*i+lane];
+      assign retire_pick[NumLanes*i+lane]  = lane_gnt[lane][i] && retire_req[NumLanes*i+lane];
+      assign timeout_pick[NumLanes*i+lane] = lane_gnt[lane][i] && !retire_req[NumLanes*i+lane];
     end
   end
 
+  // PICK REGISTER
+  // The tracker retires or is orphaned in the cycle after its pick, so the banks read the retiring
+  // vector straight from flops. A timeout logs the CQID only of a tracker bound at its pick, and a
+  // retirement logs DIRTY_LOST only when it was picked during the abort.
+  lane_slot_t                pick_slot     [NumLanes];
+  logic       [NumLanes-1:0] pick_push;
+  logic       [NumLanes-1:0] pick_tag_cqid;
+  logic       [NumLanes-1:0] pick_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire      <= '0;
+      orphan_take <= '0;
+      pick_push   <= '0;
+    end else begin
+      retire      <= retire_pick;
+      orphan_take <= timeout_pick;
+      pick_push   <= lane_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      pick_slot[lane] <= onehot_slot(lane_gnt[lane]);
+      pick_tag_cqid[lane] <= ((lane_gnt[lane] & lane_bits(bound, lane)) != '0);
+      pick_abort[lane] <= abort;
+    end
+  end
+
+  // flags of the registered pick
+  lane_vec_t                lane_pick       [NumLanes];
+  logic      [NumLanes-1:0] pick_valid;
+  logic      [NumLanes-1:0] pick_retire;
+  logic      [NumLanes-1:0] pick_timeout;
+  logic      [NumLanes-1:0] pick_complete;
+  logic      [NumLanes-1:0] pick_orphaned;
+  logic      [NumLanes-1:0] pick_error;
+  logic      [NumLanes-1:0] pick_weak;
+  logic      [NumLanes-1:0] pick_bound;
+  logic      [NumLanes-1:0] pick_dirty_lost;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pick
+    assign lane_pick[lane]       = lane_bits(retire | orphan_take, lane);
+    assign pick_valid[lane]      = (lane_pick[lane] != '0);
+    assign pick_retire[lane]     = (lane_bits(retire, lane) != '0);
+    assign pick_timeout[lane]    = (lane_bits(orphan_take, lane) != '0);
+    assign pick_complete[lane]   = ((lane_pick[lane] & lane_bits(complete, lane)) != '0);
+    assign pick_orphaned[lane]   = ((lane_pick[lane] & lane_bits(orphaned, lane)) != '0);
+    assign pick_error[lane]      = ((lane_pick[lane] & lane_bits(error, lane)) != '0);
+    assign pick_weak[lane]       = ((lane_pick[lane] & lane_bits(weak_write, lane)) != '0);
+    assign pick_bound[lane]      = ((lane_pick[lane] & lane_bits(bound, lane)) != '0);
+    assign pick_dirty_lost[lane] = ((lane_pick[lane] & lane_bits(dirty_lost, lane)) != '0);
+    assign weak_retire[lane]     = pick_retire[lane] && pick_weak[lane];
+  end
+
   // LANE FIELDS
-  // Read at the lane's pick and used one cycle later, when the completion and the error event go
+  // Read in the retire cycle and used one cycle later, when the completion and the error event go
   // out. The bound CQID is kept in a copy per lane.
   wr_cqid_t lane_cqid[NumLanes];
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fields
-    assign lane_rd_valid[lane] = lane_valid[lane];
-    assign lane_rd_idx[lane]   = wr_trk_t'({lane_slot[lane], 1'(lane)});
+    assign lane_rd_valid[lane] = pick_valid[lane];
+    assign lane_rd_idx[lane]   = wr_trk_t'({pick_slot[lane], 1'(lane)});
 
-    // A timeout can read the slot being bound in the same cycle, and then uses no CQID.
+    // A timeout picked before its tracker was bound uses no CQID, so the read may meet the write.
     iny_rf_1r1w #(
         .Depth(LaneTrk),
         .Width(WrCqidW)
     ) u_cqid (
         .clk    (clk),
-        .rd_en  (lane_valid[lane]),
-        .rd_addr(lane_slot[lane]),
+        .rd_en  (pick_valid[lane]),
+        .rd_addr(pick_slot[lane]),
         .rd_data(lane_cqid[lane]),
         .wr_en  (bind_valid && (bind_idx[0] == 1'(lane))),
         .wr_addr(lane_slot_t'(bind_idx >> 1)),
@@ -162,9 +208,9 @@ module iny_wb_retire
   end
 
   // COMPLETIONS AND CQID RETURN
-  // An orphan retires without a completion because its timeout already answered the write. The pick
-  // sees the abort a cycle late, so a retirement in the first cycle of recovery takes its error
-  // from the live link state.
+  // An orphan retires without a completion because its timeout already answered the write. The abort
+  // is registered, so a retirement in the first cycle of recovery takes its error from the live link
+  // state.
   logic [NumLanes-1:0] cmpl_valid_q;
   logic [NumLanes-1:0] release_q;
   logic [NumLanes-1:0] cmpl_error_q;
@@ -176,15 +222,15 @@ module iny_wb_retire
       release_q    <= '0;
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        cmpl_valid_q[lane] <= lane_valid[lane] && pick_complete[lane] && (lane_timeout[lane] || !pick_orphaned[lane]);
-        release_q[lane] <= lane_retire[lane] && pick_bound[lane];
+        cmpl_valid_q[lane] <= pick_valid[lane] && pick_complete[lane] && (pick_timeout[lane] || !pick_orphaned[lane]);
+        release_q[lane] <= pick_retire[lane] && pick_bound[lane];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      cmpl_error_q[lane] <= pick_error[lane] || abort || !link_active || lane_timeout[lane];
+      cmpl_error_q[lane] <= pick_error[lane] || abort || !link_active || pick_timeout[lane];
       cmpl_weak_q[lane]  <= pick_weak[lane];
     end
   end
@@ -200,8 +246,9 @@ module iny_wb_retire
   end
 
   // EVENT STAGE
-  // Events wait one cycle here for their line, which the CAM reads at the pick or the answer. Room is
-  // checked against the queue and this stage together, so a staged event always finds a slot.
+  // Events wait one cycle here for their line, which the CAM reads at the retirement or the answer.
+  // Room is checked against the queue and this stage together, so a staged event always finds a slot.
+  // A dirty-lost event belongs to a retirement picked during the abort.
   logic [ErrPushes-1:0] stage_push;
   err_class_e stage_class[ErrPushes];
   cqid_t stage_tag[ErrPushes];
@@ -217,7 +264,8 @@ module iny_wb_retire
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       stage_next[lane] = answer_log[lane] && err_room_answer;
-      stage_next[NumLanes+lane] = lane_timeout[lane] || (lane_retire[lane] && abort && pick_dirty_lost[lane]);
+      stage_next[NumLanes+lane] = pick_timeout[lane] ||
+          (pick_retire[lane] && pick_abort[lane] && pick_dirty_lost[lane]);
     end
   end
 
@@ -234,9 +282,9 @@ module iny_wb_retire
       stage_class[lane]             <= answer_class[lane];
       stage_tag[lane]               <= wr_cqid(answer_cqid[lane]);
       stage_tag_cqid[lane]          <= 1'b0;
-      stage_class[NumLanes+lane]    <= lane_timeout[lane] ? ERR_TIMEOUT : ERR_DIRTY_LOST;
-      stage_tag[NumLanes+lane]      <= lane_timeout[lane] ? cqid_t'(ErrTagNoCqid) : '0;
-      stage_tag_cqid[NumLanes+lane] <= lane_timeout[lane] && pick_bound[lane];
+      stage_class[NumLanes+lane]    <= pick_timeout[lane] ? ERR_TIMEOUT : ERR_DIRTY_LOST;
+      stage_tag[NumLanes+lane]      <= pick_timeout[lane] ? cqid_t'(ErrTagNoCqid) : '0;
+      stage_tag_cqid[NumLanes+lane] <= pick_timeout[lane] && pick_tag_cqid[lane];
     end
   end
 
@@ -262,11 +310,14 @@ module iny_wb_retire
 
   assign err_pop = (err_count != '0);
 
-  // The retire lanes see the room a cycle late. The staged events of that cycle are not known yet,
-  // so all four possible pushes are reserved for them on top of the four of the cycle itself.
+  // A pick pushes its event two cycles after the room it saw was registered. The room counts the
+  // events of the registered picks and reserves the answers of the current cycle and every push of
+  // the two cycles after it.
   logic [ErrCountW-1:0] err_count_next;
+  logic [ErrCountW-1:0] err_count_held;
 
   assign err_count_next = err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
+  assign err_count_held = err_count_next + ErrCountW'($countones(pick_push));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -278,7 +329,7 @@ module iny_wb_retire
       err_rd_ptr      <= err_rd_ptr + ErrPtrW'(err_pop);
       err_wr_ptr      <= err_wr_ptr + ErrPtrW'(stage_count);
       err_count       <= err_count_next;
-      err_room_retire <= (err_count_next <= ErrCountW'(ErrDepth - 2 * ErrPushes));
+      err_room_retire <= (err_count_held <= ErrCountW'(ErrDepth - ErrReserve));
     end
   end
 
