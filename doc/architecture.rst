@@ -575,7 +575,8 @@ yet, still gets SLVERR. The races around the extra cycle resolve as follows:
   and orphaned a cycle later and retires without a second completion.
 - An abort that arrives between pick and retirement does not stop it. A timeout then answers with SLVERR and logs
   TIMEOUT, and its orphan retires in the abort like every other tracker.
-- A tracker bound in the cycle of its timeout pick logs ID 4095, because it was not bound at the pick.
+- A tracker bound after its tick, while its timeout still waits for the lane, logs ID 4095, because it timed out
+  before its request went out.
 
 TIMEOUT and DIRTY_LOST events enter the unit's error queue, which drains one event a cycle, and a lane picks a
 timeout or a dirty-lost retirement only while the queue has room. An event reaches the queue two cycles after its
@@ -584,6 +585,37 @@ events of the registered picks, and reserves the answers of the current cycle an
 next two cycles. A pick is allowed while that count is at most 6 of the 16 entries, which still keeps the queue
 from running dry while events wait. When many trackers time out on one tick the answers therefore leave at about one
 a cycle, within the two cycles per tracker that the interface specification allows.
+
+Timeout order
+^^^^^^^^^^^^^
+
+The interface specification orders the TIMEOUT events of write trackers that time out on one tick. Trackers bound to
+a CQID come first, lowest CQID first, and the trackers that held none follow in any order. The lanes take these
+timeouts in that order, one a cycle, so their events enter the error queue, and leave it, in that order.
+
+- A table in ``iny_wb_retire`` holds the tracker bound to each write CQID. It is written at binding, and a valid bit
+  per CQID is set at binding and cleared at the CQID return.
+- A tracker counts as bound when it was bound at its tick. One that is bound later, while its timeout waits, is
+  marked and stays in the unbound class.
+- Every cycle two due vectors are registered from the ready flags, a 64-bit vector of the CQIDs whose bound
+  tracker is ready to time out, read through the table, and an 80-bit vector of the unbound trackers that are.
+- A priority pick takes the lowest due CQID, or the lowest unbound tracker when no CQID is due, into the candidate
+  register. The due vectors lag the orphan flags by a cycle, so the candidate and the timeout taken in the cycle
+  before are masked out of the pick.
+- The candidate is offered to its lane and goes ahead of the lane's retirements, except in the cycle after that
+  lane took a timeout while a retirement waits. A burst of timeouts thus takes at most every other pick of a lane,
+  and retirements delay a timeout by at most one cycle.
+- A candidate whose tracker gets its last answer before it is taken is dropped, and the tracker retires as usual.
+
+Every timeout of a tick is due in the same cycle, and the pick always takes the lowest due CQID, so the order also
+holds when the timeouts of two ticks overlap (with a short ``TIMEOUT_TICK``). A later tick can then put its lower
+CQIDs ahead of the rest of an earlier tick.
+
+The first timeout of a tick is taken three cycles after the tick (ready flag, due vector, candidate), two cycles
+later than the plain lane pick, and its completion leaves two cycles after that. The others follow one a cycle
+while the error queue has room, or every other cycle while retirements compete for the lane, which keeps the bound
+of the interface specification. The largest part of the logic is the 64 reads of the ready flags through the
+table, each an 80-to-1 multiplexer. They are off every critical path because the due vectors are registered.
 
 Flows
 -----

@@ -652,6 +652,63 @@ module iny_wb_chk
   a_unbound_retires_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) (retiring & ~req_issued & ~cancelled) == '0);
 
+  // TIMEOUT ORDER
+  // Shadow of the tick each timeout belongs to and of whether its tracker was bound at that tick. A
+  // timeout taken while a timeout of the same tick that belongs ahead of it still waits breaks the
+  // order of the TIMEOUT events, which enter the error queue one a cycle in the order taken.
+  int unsigned                ready_count;
+  int unsigned                ready_tick       [NumWrTrk];
+  logic        [NumWrTrk-1:0] ready_q;
+  logic        [NumWrTrk-1:0] ready_was_bound;
+  logic        [NumWrTrk-1:0] ready_rise;
+  int unsigned                tick_of          [NumWrTrk];
+  logic        [NumWrTrk-1:0] class_bound;
+  logic        [NumWrTrk-1:0] jumped;
+
+  assign ready_rise = timeout_ready & ~ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q     <= '0;
+      ready_count <= 0;
+    end else begin
+      ready_q <= timeout_ready;
+      if (ready_rise != '0) ready_count <= ready_count + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (ready_rise[i]) begin
+        ready_tick[i]      <= ready_count;
+        ready_was_bound[i] <= shadow_bound[i];
+      end
+    end
+  end
+
+  always_comb begin
+    jumped = '0;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      tick_of[i]     = ready_rise[i] ? ready_count : ready_tick[i];
+      class_bound[i] = ready_rise[i] ? shadow_bound[i] : ready_was_bound[i];
+    end
+    for (int t = 0; t < NumWrTrk; t++) begin
+      if (timeout_pick[t]) begin
+        for (int u = 0; u < NumWrTrk; u++) begin
+          if ((u != t) && timeout_ready[u] && !orphan_take[u] && !timeout_pick[u] && (tick_of[u] == tick_of[t]) &&
+              class_bound[u] && (!class_bound[t] || (shadow_cqid[u] < shadow_cqid[t])))
+            jumped[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_timeout_one_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(timeout_pick));
+
+  a_timeout_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) jumped == '0);
+
   // HANDSHAKES
   // An offered request may drop its valid only in a cycle a snoop names its tracker.
   a_req_stable :

@@ -58,6 +58,8 @@ module iny_wb_retire
   localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
   localparam int unsigned ErrReserve = NumLanes + 2 * ErrPushes;
 
+  typedef logic [NumWrTrk-1:0] trk_vec_t;
+  typedef logic [NumWrCqid-1:0] cqid_vec_t;
   typedef logic [LaneTrk-1:0] lane_vec_t;
   typedef logic [LaneTrkW-1:0] lane_slot_t;
 
@@ -83,28 +85,147 @@ module iny_wb_retire
     return slot;
   endfunction
 
+  // TIMEOUT ORDER
+  // The timeouts of one tick are taken lowest bound CQID first, then those of trackers that were not
+  // bound when they timed out, so their TIMEOUT events reach the error queue in that order. A table
+  // written at binding gives the tracker of each CQID, and the due vectors are registered from the
+  // ready flags. A tracker bound after its timeout counts as unbound and logs ID 4095.
+  wr_trk_t   cqid_trk      [NumWrCqid];
+  cqid_vec_t cqid_held;
+  trk_vec_t  late_bound;
+  trk_vec_t  ready_bound;
+  trk_vec_t  ready_unbound;
+  cqid_vec_t due_bound;
+  trk_vec_t  due_unbound;
+
+  always_ff @(posedge clk) begin
+    if (bind_valid) cqid_trk[bind_cqid] <= bind_idx;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cqid_held  <= '0;
+      late_bound <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (release_valid[lane]) cqid_held[release_cqid[lane]] <= 1'b0;
+      end
+      if (bind_valid) cqid_held[bind_cqid] <= 1'b1;
+      late_bound <= (late_bound | (bind_valid ? trk_vec_t'(1) << bind_idx : '0)) & timeout_ready;
+    end
+  end
+
+  // A ready flag falls a cycle after the orphan take, so the take masks it here.
+  assign ready_bound   = timeout_ready & ~orphan_take & bound & ~late_bound;
+  assign ready_unbound = timeout_ready & ~orphan_take & ~(bound & ~late_bound);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_bound   <= '0;
+      due_unbound <= '0;
+    end else begin
+      for (int c = 0; c < NumWrCqid; c++) begin
+        due_bound[c] <= cqid_held[c] && ready_bound[cqid_trk[c]];
+      end
+      due_unbound <= ready_unbound;
+    end
+  end
+
+  // CANDIDATE
+  // One timeout at a time is offered to its lane. The due vectors still hold the candidate and the
+  // timeout taken in the cycle before, so both are masked out of the next pick. A candidate whose
+  // tracker got its answer meanwhile is dropped.
+  logic                     cand_valid;
+  logic                     cand_bound;
+  wr_cqid_t                 cand_cqid;
+  wr_trk_t                  cand_trk;
+  trk_vec_t                 cand_vec;
+  logic                     cand_live;
+  logic                     cand_taken;
+  logic                     last_valid;
+  logic                     last_bound;
+  wr_cqid_t                 last_cqid;
+  wr_trk_t                  last_trk;
+  cqid_vec_t                bound_open;
+  trk_vec_t                 unbound_open;
+  logic                     next_valid;
+  logic                     next_bound;
+  wr_cqid_t                 next_cqid;
+  wr_trk_t                  next_unbound_trk;
+  wr_trk_t                  next_trk;
+  logic      [NumLanes-1:0] lane_take_timeout;
+
+  always_comb begin
+    bound_open   = due_bound;
+    unbound_open = due_unbound;
+    if (cand_valid && cand_bound) bound_open[cand_cqid] = 1'b0;
+    if (cand_valid && !cand_bound) unbound_open[cand_trk] = 1'b0;
+    if (last_valid && last_bound) bound_open[last_cqid] = 1'b0;
+    if (last_valid && !last_bound) unbound_open[last_trk] = 1'b0;
+
+    next_cqid = '0;
+    for (int c = NumWrCqid - 1; c >= 0; c--) begin
+      if (bound_open[c]) next_cqid = wr_cqid_t'(c);
+    end
+    next_unbound_trk = '0;
+    for (int i = NumWrTrk - 1; i >= 0; i--) begin
+      if (unbound_open[i]) next_unbound_trk = wr_trk_t'(i);
+    end
+    next_bound = (bound_open != '0);
+    next_valid = next_bound || (unbound_open != '0);
+    next_trk   = next_bound ? cqid_trk[next_cqid] : next_unbound_trk;
+  end
+
+  assign cand_vec   = cand_valid ? (trk_vec_t'(1) << cand_trk) : '0;
+  assign cand_live  = ((cand_vec & timeout_ready) != '0);
+  assign cand_taken = (lane_take_timeout != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid <= 1'b0;
+      last_valid <= 1'b0;
+    end else begin
+      last_valid <= cand_taken;
+      if (!cand_live || cand_taken) cand_valid <= next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_bound <= cand_bound;
+    last_cqid  <= cand_cqid;
+    last_trk   <= cand_trk;
+    if (!cand_live || cand_taken) begin
+      cand_bound <= next_bound;
+      cand_cqid  <= next_cqid;
+      cand_trk   <= next_trk;
+    end
+  end
+
   // RETIRE LANES
-  // A lane either retires a tracker or answers the AXI write of a timed-out one. Timeouts and the
-  // dirty-lost retirements of an abort wait for room in the error queue. The picks see registered
-  // state only, and a tracker picked in the cycle before is left out, because it is still busy
-  // while its pick is registered.
-  logic      [NumWrTrk-1:0] picked;
-  logic      [NumWrTrk-1:0] retire_req;
-  logic      [NumWrTrk-1:0] timeout_req;
-  logic      [NumWrTrk-1:0] lane_req;
+  // A lane either retires a tracker or answers the AXI write of a timed-out one. The candidate
+  // timeout goes first unless its lane took a timeout in the cycle before and a retirement waits,
+  // so neither starves the other. Timeouts and the dirty-lost retirements of an abort wait for room
+  // in the error queue. The picks see registered state only, and a tracker picked in the cycle
+  // before is left out, because it is still busy while its pick is registered.
+  trk_vec_t                 picked;
+  trk_vec_t                 retire_req;
+  trk_vec_t                 timeout_offer;
   logic                     err_room_retire;
   logic                     err_room_answer;
-  lane_vec_t                lane_gnt        [NumLanes];
+  lane_vec_t                retire_gnt        [NumLanes];
+  lane_vec_t                lane_gnt          [NumLanes];
+  logic      [NumLanes-1:0] lane_offer;
+  logic      [NumLanes-1:0] lane_retire_wait;
+  logic      [NumLanes-1:0] lane_timeout_last;
   logic      [NumLanes-1:0] lane_valid;
   logic      [NumLanes-1:0] lane_retire;
   logic      [NumLanes-1:0] lane_push;
-  logic      [NumWrTrk-1:0] retire_pick;
-  logic      [NumWrTrk-1:0] timeout_pick;
+  trk_vec_t                 retire_pick;
+  trk_vec_t                 timeout_pick;
 
   assign picked = retire | orphan_take;
   assign retire_req = done & ~picked & ~({NumWrTrk{abort && !err_room_retire}} & dirty_lost);
-  assign timeout_req = (abort || !err_room_retire) ? '0 : (timeout_ready & ~done & ~picked);
-  assign lane_req = retire_req | timeout_req;
+  assign timeout_offer = (abort || !err_room_retire) ? '0 : (cand_vec & timeout_ready);
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     iny_rr_arb #(
@@ -112,24 +233,29 @@ module iny_wb_retire
     ) u_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .request(lane_bits(lane_req, lane)),
-        .advance(1'b1),
-        .grant  (lane_gnt[lane])
+        .request(lane_bits(retire_req, lane)),
+        .advance(!lane_take_timeout[lane]),
+        .grant  (retire_gnt[lane])
     );
 
-    assign lane_valid[lane]  = (lane_gnt[lane] != '0);
-    assign lane_retire[lane] = ((lane_gnt[lane] & lane_bits(retire_req, lane)) != '0);
-    assign lane_push[lane]   = lane_valid[lane] && (!lane_retire[lane] || abort);
+    assign lane_offer[lane] = (lane_bits(timeout_offer, lane) != '0);
+    assign lane_retire_wait[lane] = (lane_bits(retire_req, lane) != '0);
+    assign lane_timeout_last[lane] = (lane_bits(orphan_take, lane) != '0);
+    assign lane_take_timeout[lane] = lane_offer[lane] && (!lane_timeout_last[lane] || !lane_retire_wait[lane]);
+    assign lane_gnt[lane] = lane_take_timeout[lane] ? lane_bits(timeout_offer, lane) : retire_gnt[lane];
+    assign lane_valid[lane] = (lane_gnt[lane] != '0);
+    assign lane_retire[lane] = lane_valid[lane] && !lane_take_timeout[lane];
+    assign lane_push[lane] = lane_take_timeout[lane] || (lane_retire[lane] && abort);
 
     for (genvar i = 0; i < LaneTrk; i++) begin : g_slot
-      assign retire_pick[NumLanes*i+lane]  = lane_gnt[lane][i] && retire_req[NumLanes*i+lane];
-      assign timeout_pick[NumLanes*i+lane] = lane_gnt[lane][i] && !retire_req[NumLanes*i+lane];
+      assign retire_pick[NumLanes*i+lane]  = lane_gnt[lane][i] && !lane_take_timeout[lane];
+      assign timeout_pick[NumLanes*i+lane] = lane_gnt[lane][i] && lane_take_timeout[lane];
     end
   end
 
   // PICK REGISTER
   // The tracker retires or is orphaned in the cycle after its pick, so the banks read the retiring
-  // vector straight from flops. A timeout logs the CQID only of a tracker bound at its pick, and a
+  // vector straight from flops. A timeout logs the CQID only of a tracker bound at its tick, and a
   // retirement logs DIRTY_LOST only when it was picked during the abort.
   lane_slot_t                pick_slot     [NumLanes];
   logic       [NumLanes-1:0] pick_push;
@@ -151,7 +277,7 @@ module iny_wb_retire
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       pick_slot[lane] <= onehot_slot(lane_gnt[lane]);
-      pick_tag_cqid[lane] <= ((lane_gnt[lane] & lane_bits(bound, lane)) != '0);
+      pick_tag_cqid[lane] <= cand_bound;
       pick_abort[lane] <= abort;
     end
   end
