@@ -62,6 +62,7 @@ rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
 rtl/core/iny_wb_alloc.sv
 rtl/core/iny_wb_entry.sv
+rtl/core/iny_wb_lines.sv
 rtl/core/iny_wb_cam.sv
 rtl/core/iny_wb.sv
 rtl/core/iny_wb_issue.sv

@@ -80,6 +80,7 @@ package iny_pkg;
   typedef logic [TagW-1:0] tag_t;
   typedef logic [RdTrkW-1:0] rd_trk_t;
   typedef logic [WrTrkW-1:0] wr_trk_t;
+  typedef logic [NumWrTrk-1:0][LineAddrW-1:0] wr_trk_lines_t;  // line of every write tracker
   typedef logic [WrCqidW-1:0] wr_cqid_t;
   typedef logic [SnpTrkW-1:0] snp_trk_t;
   typedef logic [ClfTrkW-1:0] clf_trk_t;

@@ -170,14 +170,14 @@ module iny_wb
       .weak_orphaned  (weak_orphaned)
   );
 
-  // LINE CAM
-  iny_wb_cam u_cam (
+  // LINES
+  wr_trk_lines_t lines;
+
+  iny_wb_lines u_lines (
       .clk            (clk),
-      .rst_n          (rst_n),
       .alloc_hit      (alloc_hit),
       .owner          (owner),
       .alloc_line     (alloc_line),
-      .busy           (busy),
       .req_rd_valid   (req_rd_valid),
       .req_rd_idx     (req_rd_idx),
       .req_line       (req_line),
@@ -187,10 +187,19 @@ module iny_wb
       .answer_rd_valid(answer_log),
       .answer_rd_idx  (h2d_wt.rsp_idx),
       .answer_line    (answer_line),
-      .lookup_valid   (wt.lookup_valid),
-      .lookup_line    (wt.lookup_line),
-      .match_valid    (wt.match_valid),
-      .match_idx      (wt.match_idx)
+      .lines          (lines)
+  );
+
+  // LINE CAM
+  iny_wb_cam u_cam (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lines       (lines),
+      .busy        (busy),
+      .lookup_valid(wt.lookup_valid),
+      .lookup_line (wt.lookup_line),
+      .match_valid (wt.match_valid),
+      .match_idx   (wt.match_idx)
   );
 
   // LIVE FLAGS
