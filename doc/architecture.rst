@@ -520,7 +520,7 @@ data, and still issues its request once a CQID is free. This covers the case of 
 writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
 after one timeout instead of parking for ever.
 
-``iny_wb`` only connects five modules, each laid out as a unit of its own:
+``iny_wb`` only connects six modules, each laid out as a unit of its own:
 
 .. list-table::
    :header-rows: 1
@@ -532,8 +532,10 @@ after one timeout instead of parking for ever.
        abort
    * - ``iny_wb_entry``
      - tracker state flags and fields, host answer decode, snoop actions and ages
+   * - ``iny_wb_lines``
+     - the line of every tracker, written at allocation, and the five registered line reads by index
    * - ``iny_wb_cam``
-     - the line of every tracker, the lookup CAM of the four banks and the line reads by index
+     - the lookup CAM of the four banks against the lines of the busy trackers
    * - ``iny_wb_issue``
      - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
    * - ``iny_wb_retire``
@@ -549,6 +551,11 @@ after the arbiter. A pull held back that way has already read the buffer row and
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
 answer decode reads. Lane 0 of the retire stage serves the even trackers and lane 1 the odd ones. The bound CQID
 has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read at the lane's pick.
+
+``iny_wb_lines`` passes all 80 lines to ``iny_wb_cam`` straight from the flops as one packed port
+(``wr_trk_lines_t``), which gives each of the two units about 4,000 pins. The die of ``iny_wb_cam`` is therefore
+sized by its pins rather than its cells. The five line reads are AND-OR trees under a decoded index. An indexed
+select of the flat array maps the unit to about 55,000 ASAP7 cells instead of about 37,000.
 
 Each cycle a retire lane either retires a tracker or answers a timeout. TIMEOUT events enter the unit's error
 queue, which drains one event a cycle, and a lane offers a timeout only while the queue has room. The room is
