@@ -117,7 +117,7 @@ specification, and a snoop over it fails the test.
 | Snoop latency in `go_snoop_r3_2`: 78 cycles at the 99.9th percentile of all snoops (target 64, was 59) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -794 ps worst setup slack and -169.6 ns in all on the full build (the previous release, with the write-tracker grant, gave -1,107 ps and -758.7 ns). Every path over -400 ps starts at the write-tracker retire stage and runs through the retire pick into the retiring vector, which each bank's S2 and S3 read live to drop a tracker that retires in flight (design review R2), then into the S3 victim choice and evict line: about 1.3 ns in `iny_wb` and 1.8 ns in the bank. The S2 compare with S3 forwarding fails by 132 ps on the same start point. The next change registers the retire pick, so that the banks read the retiring vector from flops and a retirement takes effect one cycle after its pick. The run was on the RTL before the complete-burst R start, which changes only `iny_axi_in_rd`. |
-| `make pnr` | `iny_ord` (previous release's RTL, unchanged) and `iny_d2h_arb` are routed and pass at both corners. `iny_data_bank` stopped in clock tree synthesis at its buffer limit (RSZ-0060) and `iny_mshr_bank` in detailed placement (DPL-0036), each on its first run of this release. The other 11 units had no run on this release. `iny_wb_cam` is 75,668 cells by `scripts/unit_cells.sh --mapped`, past the 50,000 per layout unit, because it now reads the lines 80-to-1 five times from flops. |
+| `make pnr` | `iny_ord` (previous release's RTL, unchanged) and `iny_d2h_arb` are routed and pass at both corners. `iny_data_bank` stopped in clock tree synthesis at its buffer limit (RSZ-0060) and `iny_mshr_bank` in detailed placement (DPL-0036), each on its first run of this release. The other 11 units had no run on this release. The write-tracker lines and their CAM are two units, `iny_wb_lines` (37,453 cells by `scripts/unit_cells.sh --mapped`) and `iny_wb_cam` (22,220), both below the 50,000 per layout unit, and neither has been laid out. |
 | Netlist checks | `make gls` and `make xreset` are built but have not run on a netlist. Their 256 KiB synthesis needs the machine alone, and the gate-level harness runs without the bound checkers. |
 | First-error record within one source | Of several errors of one class from one source (for example TIMEOUT of several trackers on one tick), the specification leaves open which is recorded, so the tests accept any of them. Between sources the lowest source wins. The read trackers of the four banks reach the log through a round-robin merge, so a rule by tracker number would need a different merge. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
@@ -134,7 +134,7 @@ specification, and a snoop over it fails the test.
 | Fill reuse | A reused read tracker's request waits until the data bank has read the old fill entry. This relies on every normal install with data reading its fill entry, which an assertion checks. |
 | Data-array reads | The head of a data bank's queue is read from the array a cycle ahead, and read again every cycle it waits, which costs read power that has not been measured. |
 | `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
-| Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb_cam` reads the tracker lines 80-to-1 five times, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. `make synth` reports each by name. |
+| Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb_lines` reads the tracker lines 80-to-1 five times, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. `make synth` reports each by name. |
 | Plain harness in CI | CI runs the top-level tests only on the coverage-instrumented harness (`TEST_COVERAGE=1`, 900-second limit per test). The plain `-Os` harness that `make test` builds alone is not run in CI. A test killed by the scoreboard runs to its end, so mutant rows killed that way take their whole run. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
 | Formal proofs | Four of the six proofs are bounded (14 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
