@@ -402,6 +402,23 @@ and leaves the tracker busy, and the TIMEOUT error is logged when that install i
 complete the tracker, and its normal install goes out with ``orphan`` set. An abort during recovery also frees an
 orphan, and answers the operation itself when the timeout install had not gone out yet.
 
+Timeout installs go out in CQID order over the four banks:
+
+- A tracker that times out is marked due. The due trackers of every bank are loaded into a batch together, and only
+  when no bank has a batch left, so a later tick never overtakes an earlier one.
+- The turn belongs to the lowest bank whose batch is not empty or whose last timeout install has not been taken yet.
+  That bank sends its batch lowest index first, one install after the other.
+- While a bank has the turn, the head of its batch is the only request of its install pick, so its normal installs
+  wait for the batch and no longer. The other banks keep installing.
+- The head is the lowest tracker of the batch, kept in a register, so the search over the batch stays off the path
+  from the pick to S0.
+
+The first timeout install of a tick enters its bank three cycles after the tick at the earliest. Each one waits for
+its bank's error slot, so the timeouts of one tick enter the banks about two cycles apart. The four error slots
+share one lane into the error log (``iny_err_merge``). Events leave in the order they reached the slots, and of
+events that arrived in the same cycle the lowest bank goes first, so no event waits more than three cycles. With the
+turns this keeps the TIMEOUT events of one tick in CQID order in the log, under traffic too.
+
 Write trackers
 --------------
 
@@ -604,9 +621,10 @@ deeper. A pick that is not taken is held, so the offer stays stable, and an olde
 goes out next. Only a missing D2H Rsp credit or ready holds an offer.
 
 A snoop that parks on a fill waits for its install. Each bank installs one fill at a time, picked round robin among
-the fills with their GO and data, and S0 takes an install after at most four snoops. Under a burst of fills and
-snoops in one bank the last install can come 40 cycles or more after its GO, which is longer than the window the
-interface specification gives. That window assumes an oldest-first install pick.
+the fills with their GO and data, except that a bank with the timeout turn sends its timeout installs first. S0
+takes an install after at most four snoops. Under a burst of fills and snoops in one bank the last install can come
+40 cycles or more after its GO, which is longer than the window the interface specification gives. That window
+assumes an oldest-first install pick.
 
 A snoop decision in S3 and the issue of an evict request, or its pull commit, never fall in one cycle for the same
 write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.
@@ -674,6 +692,12 @@ complete. When every read, write and CLFlush tracker is idle, each bank sweeps i
 that evict at most one valid line each, and repeats whole passes until a pass finds nothing left. A full set takes 17
 passes. When the evicts have retired, CacheFlushed goes out on the maintenance request lane, and its GO-I ends the
 flush.
+
+CLFlush trackers that time out log TIMEOUT one per cycle, lowest index first, on the lane they share with
+retirement, which goes first. The TIMEOUT of CacheFlushed is held in a register until no CLFlush tracker has a
+timeout left to log, so it comes after theirs and the source passes one event a cycle. CacheFlushed is sent only
+while no CLFlush tracker is busy, and the flush keeps new ones out until it ends, so in practice the two never time
+out on one tick.
 
 Memories
 --------

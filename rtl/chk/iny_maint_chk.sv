@@ -27,6 +27,9 @@ module iny_maint_chk
     input logic     [ NumBanks-1:0] clf_alloc_valid,
     input logic                     clf_cmpl_valid,
     input logic                     clf_timeout_take,
+    input logic     [NumClfTrk-1:0] clf_timeout_ready,
+    input logic     [          1:0] clf_err_valid,
+    input cqid_t                    clf_timeout_tag,
 
     // orphans, ORPHAN_COUNT and ECC injection
     input logic [ NumRdTrk-1:0] rd_orphaned,
@@ -132,6 +135,18 @@ module iny_maint_chk
   a_clf_timeout_alone :
   assert property (@(posedge clk) disable iff (!rst_n) clf_timeout_take |-> (clf_retiring == '0));
 
+  // Timed-out trackers log lowest CQID first, then CacheFlushed, one event a cycle.
+  a_clf_log_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(clf_err_valid));
+
+  a_clf_log_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clf_err_valid[0] |-> (clf_timeout_tag >= cqid_t'(CqidClfBase)) &&
+      ((clf_timeout_ready & ((NumClfTrk'(1) << (clf_timeout_tag - cqid_t'(CqidClfBase))) - 1'b1)) == '0));
+
+  a_cf_log_last :
+  assert property (@(posedge clk) disable iff (!rst_n) clf_err_valid[1] |-> (clf_timeout_ready == '0));
+
   // ORPHANS
   a_clf_orphan_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (clf_orphaned & ~clf_busy) == '0);
@@ -198,6 +213,9 @@ bind iny_maint iny_maint_chk u_maint_chk (
     .clf_alloc_valid(maint.clf_alloc_valid),
     .clf_cmpl_valid(cmpl.valid[CmplSrcMaint]),
     .clf_timeout_take(u_clflush.timeout_take),
+    .clf_timeout_ready(u_clflush.timeout_ready),
+    .clf_err_valid(clf_err_valid),
+    .clf_timeout_tag(clf_err[0].tag),
     .rd_orphaned(rd_orphaned),
     .wr_orphaned(wr_orphaned),
     .clf_orphaned(clf_orphaned),

@@ -14,6 +14,10 @@ module iny_mshr_chk
     input logic [RdTrkPerBank-1:0] queued,
     input logic [RdTrkPerBank-1:0] orphaned,
     input logic [RdTrkPerBank-1:0] timeout_due,
+    input logic [RdTrkPerBank-1:0] timeout_batch,
+    input logic [RdTrkPerBank-1:0] timeout_head,
+    input logic                    timeout_load,
+    input logic                    timeout_turn,
 
     input logic                                  free_valid,
     input rd_trk_t                               free_idx,
@@ -78,6 +82,10 @@ module iny_mshr_chk
   logic [NumTrk-1:0] eighth_tick;  // this tick is the eighth one waited
   logic [NumTrk-1:0] eighth_tick_before;
   int                ticks_waited                                                     [NumTrk];
+  int                tick_count;
+  int                timeout_tick                                                     [NumTrk];
+  logic [NumTrk-1:0] timeout_owed;  // timed out, neither its timeout install nor an abort taken
+  logic [NumTrk-1:0] timeout_ahead;  // owed and due before the timeout install being taken
   int                fill_wait                                                        [NumTrk];
   logic              install_taken;
   logic              normal_taken;
@@ -128,12 +136,23 @@ module iny_mshr_chk
       fill_owed       <= '0;
       fill_retired    <= '0;
       orphaned_before <= '0;
+      timeout_owed    <= '0;
+      tick_count      <= 0;
       for (int i = 0; i < NumTrk; i++) ticks_waited[i] <= 0;
+      for (int i = 0; i < NumTrk; i++) timeout_tick[i] <= 0;
       for (int i = 0; i < NumTrk; i++) fill_wait[i] <= 0;
     end else begin
       orphaned_before <= orphaned;
+      if (age_tick) tick_count <= tick_count + 1;
       for (int i = 0; i < NumTrk; i++) begin
         if (age_tick && waiting[i]) ticks_waited[i] <= ticks_waited[i] + 1;
+        if (eighth_tick[i]) begin
+          timeout_owed[i] <= 1'b1;
+          timeout_tick[i] <= tick_count;
+        end
+      end
+      if (install_taken && (install.timeout || install.aborted)) begin
+        timeout_owed[install.rd_trk] <= 1'b0;
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (rsp_valid[lane]) go_seen[rsp_idx[lane]] <= 1'b1;
@@ -170,6 +189,7 @@ module iny_mshr_chk
         picked[free_idx]       <= 1'b0;
         listed[free_idx]       <= 1'b0;
         ticks_waited[free_idx] <= 0;
+        timeout_owed[free_idx] <= 1'b0;
       end
       // An install aborted here, or at its S3 after link-down, never reads the fill entry.
       if (retire_valid) begin
@@ -321,6 +341,39 @@ module iny_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid && orphaned[retire_idx] |-> timeout_sent[retire_idx] || install_aborted[retire_idx]);
 
+  // TIMEOUT ORDER
+  // Of the timeouts still owed, those of earlier ticks and the lower indices of the same tick go
+  // first.
+  always_comb begin
+    for (int j = 0; j < NumTrk; j++) begin
+      timeout_ahead[j] = timeout_owed[j] && (rd_trk_t'(j) != install.rd_trk) &&
+          ((timeout_tick[j] < timeout_tick[install.rd_trk]) ||
+           ((timeout_tick[j] == timeout_tick[install.rd_trk]) && (rd_trk_t'(j) < install.rd_trk)));
+    end
+  end
+
+  a_timeout_install_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      timeout_taken |-> timeout_owed[install.rd_trk] && (timeout_ahead == '0));
+
+  a_timeout_head_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_head == (timeout_batch & ~(timeout_batch - 1'b1)));
+
+  a_timeout_batch_due :
+  assert property (@(posedge clk) disable iff (!rst_n) (timeout_batch & ~timeout_due) == '0);
+
+  a_timeout_load_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_load |-> (timeout_batch == '0));
+
+  // A due timeout is picked only on the bank's turn, and then it is the only pick.
+  a_timeout_pick_on_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      install_pick && timeout_due[install_pick_idx] |-> timeout_turn && timeout_head[install_pick_idx]);
+
+  a_normal_waits_for_batch :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      install_pick && timeout_turn && (timeout_batch != '0) |-> timeout_head[install_pick_idx]);
+
   for (genvar i = 0; i < NumTrk; i++) begin : g_age
     a_timeout_on_eighth_tick :
     assert property (@(posedge clk) disable iff (!rst_n) eighth_tick[i] |=> orphaned[i]);
@@ -405,6 +458,10 @@ bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .queued          (queued_q),
     .orphaned        (orphaned_q),
     .timeout_due     (timeout_due_q),
+    .timeout_batch   (timeout_batch_q),
+    .timeout_head    (timeout_head_q),
+    .timeout_load    (timeout_load),
+    .timeout_turn    (timeout_turn),
     .free_valid      (free_valid),
     .free_idx        (free_idx),
     .free_full       (free_full),

@@ -357,13 +357,27 @@ module iny_clflush
   assign cmpl = '{port: port[cmpl_idx], burst: burst[cmpl_idx], error: abort || timeout_take, weak_write: 1'b0};
 
   // TIMEOUT EVENTS
+  // Trackers log lowest index first. The CacheFlushed event is held until no tracker has a timeout
+  // left to log, so it comes after those of the same tick and the log sees one event a cycle.
+  logic cf_log_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cf_log_pending <= 1'b0;
+    end else if (cache_flushed_timeout) begin
+      cf_log_pending <= 1'b1;
+    end else if (err_valid[1]) begin
+      cf_log_pending <= 1'b0;
+    end
+  end
+
   assign err_valid[0] = timeout_take;
   assign err[0] = '{
           err_class: ERR_TIMEOUT,
           tag: cqid_t'(CqidClfBase) + cqid_t'(timeout_idx),
           line: line[timeout_idx]
       };
-  assign err_valid[1] = cache_flushed_timeout;
+  assign err_valid[1] = cf_log_pending && (timeout_ready == '0);
   assign err[1] = '{err_class: ERR_TIMEOUT, tag: cqid_t'(CqidCacheFlushed), line: '0};
 
 endmodule

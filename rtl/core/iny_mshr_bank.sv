@@ -9,6 +9,12 @@ module iny_mshr_bank
     input logic abort,    // link down: every busy tracker installs as an abort
     input logic age_tick, // one TIMEOUT_TICK period has passed
 
+    // timeout batches shared by the four banks
+    input  logic timeout_load,  // every due timeout joins the batch
+    input  logic timeout_turn,  // this bank sends its batch
+    output logic timeouts_due,
+    output logic timeout_left,  // batch not empty or its last install not yet taken
+
     // same-line lookup
     input  logic       lookup_valid,
     input  line_addr_t lookup_line,
@@ -88,6 +94,10 @@ module iny_mshr_bank
     rd_trk_t     idx;
   } req_entry_t;
 
+  function automatic logic [NumTrk-1:0] lowest_onehot(logic [NumTrk-1:0] vector);
+    return vector & ~(vector - 1'b1);
+  endfunction
+
   function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
     rd_trk_t idx;
     idx = '0;
@@ -98,35 +108,38 @@ module iny_mshr_bank
   endfunction
 
   // TRACKER STATE
-  logic       [NumTrk-1:0] busy_q;
-  logic       [NumTrk-1:0] go_q;
-  logic       [NumTrk-1:0] data_q;
-  logic       [NumTrk-1:0] queued_q;  // picked for an install
-  logic       [NumTrk-1:0] no_data_q;
-  logic       [NumTrk-1:0] shared_q;
-  logic       [NumTrk-1:0] own_q;
-  logic       [NumTrk-1:0] poison_q;
-  logic       [NumTrk-1:0] orphaned_q;  // timed out, waits for its late messages
-  logic       [NumTrk-1:0] timeout_due_q;  // timed out, timeout install not yet picked
-  logic       [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
-  age_t                    age_q                                                        [NumTrk];
-  go_state_e               go_state_q                                                   [NumTrk];
-  line_addr_t              line_q                                                       [NumTrk];
+  logic [NumTrk-1:0] busy_q;
+  logic [NumTrk-1:0] go_q;
+  logic [NumTrk-1:0] data_q;
+  logic [NumTrk-1:0] queued_q;  // picked for an install
+  logic [NumTrk-1:0] no_data_q;
+  logic [NumTrk-1:0] shared_q;
+  logic [NumTrk-1:0] own_q;
+  logic [NumTrk-1:0] poison_q;
+  logic [NumTrk-1:0] orphaned_q;  // timed out, waits for its late messages
+  logic [NumTrk-1:0] timeout_due_q;  // timed out, timeout install not yet picked
+  logic [NumTrk-1:0] timeout_batch_q;  // due timeouts loaded together, sent lowest index first
+  logic [NumTrk-1:0] timeout_head_q;  // lowest tracker of the batch
+  logic timeout_head_valid_q;
+  logic [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
+  age_t age_q[NumTrk];
+  go_state_e go_state_q[NumTrk];
+  line_addr_t line_q[NumTrk];
 
-  logic                    install_pick;
-  rd_trk_t                 install_pick_idx;
-  rd_trk_t                 free_idx;  // tracker taken by the next allocation
-  logic       [NumTrk-1:0] go_applied;
-  logic       [NumTrk-1:0] data_applied;
-  logic       [NumTrk-1:0] install_complete;
-  logic       [NumTrk-1:0] waiting;
-  logic       [NumTrk-1:0] age_step;
-  logic       [NumTrk-1:0] timeout_now;
-  logic                    timeout_taken;
-  logic                    install_taken;
-  logic                    read_abort;
-  logic                    read_timeout;
-  rd_trk_t                 read_idx;
+  logic install_pick;
+  rd_trk_t install_pick_idx;
+  rd_trk_t free_idx;  // tracker taken by the next allocation
+  logic [NumTrk-1:0] go_applied;
+  logic [NumTrk-1:0] data_applied;
+  logic [NumTrk-1:0] install_complete;
+  logic [NumTrk-1:0] waiting;
+  logic [NumTrk-1:0] age_step;
+  logic [NumTrk-1:0] timeout_now;
+  logic timeout_taken;
+  logic install_taken;
+  logic read_abort;
+  logic read_timeout;
+  rd_trk_t read_idx;
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
@@ -451,16 +464,26 @@ module iny_mshr_bank
   // A timed-out tracker sends its timeout install before the install of its late messages.
   logic [NumTrk-1:0] install_ready_trk;
   logic [NumTrk-1:0] install_grant;
+  logic [NumTrk-1:0] normal_enable;
+  logic [NumTrk-1:0] forced_ready;
   logic              read_free;
+  logic              read_valid;
+  logic              timeout_mode;
+  logic              timeout_pick;
   logic              pick_timeout;
   logic              pick_orphan;
 
-  assign install_ready_trk = busy_q & ~queued_q & (install_complete | timeout_due_q | {NumTrk{abort}});
+  // Only the GO and data applied this cycle arrive late, and they pass one AND and one OR.
+  assign timeout_mode = timeout_turn && !abort && timeout_head_valid_q;
+  assign normal_enable = busy_q & ~queued_q & ~timeout_due_q & {NumTrk{!timeout_mode}};
+  assign forced_ready = timeout_mode ? timeout_head_q : (busy_q & ~queued_q & {NumTrk{abort}});
+  assign install_ready_trk = (install_complete & normal_enable) | forced_ready;
   assign install_pick = (install_ready_trk != '0) && read_free;
   assign install_pick_idx = encode_onehot(install_grant);
 
   // An abort before the timeout install went out answers the operation itself.
-  assign pick_timeout = !abort && ((install_grant & timeout_due_q) != '0);
+  assign pick_timeout = timeout_mode;
+  assign timeout_pick = install_pick && timeout_mode;
   assign pick_orphan = (install_grant & orphaned_q & ~timeout_due_q) != '0;
 
   iny_rr_arb #(
@@ -473,9 +496,39 @@ module iny_mshr_bank
       .grant  (install_grant)
   );
 
+  // TIMEOUT BATCH
+  // Due timeouts are loaded only when no bank has a batch left, so a later tick never overtakes
+  // an earlier one. The head is kept in a register to keep the batch search off the pick path.
+  // In timeout mode the head is the only request, so normal installs wait only for the batch.
+  logic [NumTrk-1:0] batch_rest;
+
+  assign batch_rest = timeout_batch_q & ~timeout_head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_batch_q      <= '0;
+      timeout_head_q       <= '0;
+      timeout_head_valid_q <= 1'b0;
+    end else if (abort) begin
+      timeout_batch_q      <= '0;
+      timeout_head_q       <= '0;
+      timeout_head_valid_q <= 1'b0;
+    end else if (timeout_load) begin
+      timeout_batch_q      <= timeout_due_q;
+      timeout_head_q       <= lowest_onehot(timeout_due_q);
+      timeout_head_valid_q <= (timeout_due_q != '0);
+    end else if (timeout_pick) begin
+      timeout_batch_q      <= batch_rest;
+      timeout_head_q       <= lowest_onehot(batch_rest);
+      timeout_head_valid_q <= (batch_rest != '0);
+    end
+  end
+
+  assign timeouts_due = (timeout_due_q != '0);
+  assign timeout_left = timeout_head_valid_q || (read_valid && read_timeout);
+
   // INSTALL READ STAGE
   // The register file output is captured when the install waits in S0, so a read is never repeated.
-  logic        read_valid;
   logic        read_held;
   logic        read_orphan;
   trk_fields_t read_hold;
