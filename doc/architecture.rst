@@ -402,22 +402,22 @@ and leaves the tracker busy, and the TIMEOUT error is logged when that install i
 complete the tracker, and its normal install goes out with ``orphan`` set. An abort during recovery also frees an
 orphan, and answers the operation itself when the timeout install had not gone out yet.
 
-Timeout installs go out in CQID order over the four banks:
+Each bank sends its timeout installs lowest index first, in parallel with the other banks:
 
-- A tracker that times out is marked due. The due trackers of every bank are loaded into a batch together, and only
-  when no bank has a batch left, so a later tick never overtakes an earlier one.
-- The turn belongs to the lowest bank whose batch is not empty or whose last timeout install has not been taken yet.
-  That bank sends its batch lowest index first, one install after the other.
-- While a bank has the turn, the head of its batch is the only request of its install pick, so its normal installs
-  wait for the batch and no longer. The other banks keep installing.
-- The head is the lowest tracker of the batch, kept in a register, so the search over the batch stays off the path
-  from the pick to S0.
+- A tracker that times out is marked due. A bank loads all its due trackers into a batch, and only once its own
+  batch is empty, so a later tick never overtakes an earlier one in the bank.
+- The head of the batch is the lowest tracker, kept in a register so that the search over the batch stays off the
+  path from the pick to S0.
+- While both are ready, the head and a normal install (a fill with its GO and data) alternate. A fill therefore
+  waits for at most one timeout install ahead of it, and a ready head for at most one fill.
+- The head is picked only while the error slot is empty and no install is filling it. A timeout install then
+  never holds the read stage while its TIMEOUT waits for the error lane, and fills go past it in the meantime.
 
-The first timeout install of a tick enters its bank three cycles after the tick at the earliest. Each one waits for
-its bank's error slot, so the timeouts of one tick enter the banks about two cycles apart. The four error slots
-share one lane into the error log (``iny_err_merge``). Events leave in the order they reached the slots, and of
-events that arrived in the same cycle the lowest bank goes first, so no event waits more than three cycles. With the
-turns this keeps the TIMEOUT events of one tick in CQID order in the log, under traffic too.
+The four error slots share one lane into the error log (``iny_err_merge``). Events leave in the order they reached
+the slots, and of events that arrived in the same cycle the lowest bank goes first, so no event waits more than
+three cycles. With no other operation waiting in the banks, the first timeout install of a tick enters every bank
+that has one in the same cycle, three cycles after the tick. The lowest of those banks logs first, and its head has
+the lowest CQID of the tick. The later events of the tick are interleaved over the banks.
 
 Write trackers
 --------------
@@ -621,7 +621,7 @@ deeper. A pick that is not taken is held, so the offer stays stable, and an olde
 goes out next. Only a missing D2H Rsp credit or ready holds an offer.
 
 A snoop that parks on a fill waits for its install. Each bank installs one fill at a time, picked round robin among
-the fills with their GO and data, except that a bank with the timeout turn sends its timeout installs first. S0
+the fills with their GO and data, and alternating with the timeout installs while those are due. S0
 takes an install after at most four snoops. Under a burst of fills and snoops in one bank the last install can come
 40 cycles or more after its GO, which is longer than the window the interface specification gives. That window
 assumes an oldest-first install pick.

@@ -1144,8 +1144,11 @@ GO and H2D Data, and S0 takes a waiting install after at most four snoops.
 With room in the bank's data queue, the install of a fill leaves S3 within
 ``10 + 5 r`` cycles of the transfer of its last GO or H2D Data, where ``r``
 is the number of fills of the same bank whose last message transferred
-earlier and that are not yet installed. Until then a snoop whose lookup
-finds the GO parks, so the fill counts as pending for the whole window.
+earlier and that are not yet installed. While read trackers of the bank
+have timeout installs due, one timeout install can go ahead of each of
+those fills and of the fill itself, so the window grows to ``15 + 10 r``
+cycles. Until then a snoop whose lookup finds the GO parks, so the fill
+counts as pending for the whole window.
 Applying the message to its tracker takes at most 16 cycles (see
 `Credits`_), and the install is not part of that.
 
@@ -1432,6 +1435,16 @@ its allocation, which comes no later than the D2H Req of the read or
 ownership miss that chose it as the victim. A weak or strong write allocates
 its tracker after all its W data has been accepted, with no event at the
 ports.
+
+Read trackers of one bank answer their timeouts one after the other, lowest
+CQID first, and alternate with the installs of complete fills of that bank.
+When several read trackers of one bank time out on one tick, the bound of
+``8 * TIMEOUT_TICK + 16`` cycles therefore grows by 14 cycles for every
+other read tracker of the same bank that times out on that tick, up to
+``8 * TIMEOUT_TICK + 898`` cycles when all 64 do. The growth covers one fill install and up to four snoops
+ahead of each install, and holds while the bank's data queue has room and
+the fills of that bank carry neither GO-Err nor poison, because logging
+those delays the TIMEOUT events.
 
 Reset and link recovery
 =======================

@@ -49,8 +49,6 @@ module iny_mshr_formal
   d2h_req_t   req;
   logic       err_valid;
   err_event_t err;
-  logic       timeouts_due;
-  logic       timeout_left;
 
   iny_mshr_bank #(
       .Bank(Bank)
@@ -59,10 +57,6 @@ module iny_mshr_formal
       .rst_n         (rst_n),
       .abort         (1'b0),
       .age_tick      (age_tick),
-      .timeout_load  (!timeout_left && timeouts_due),
-      .timeout_turn  (timeout_left),
-      .timeouts_due  (timeouts_due),
-      .timeout_left  (timeout_left),
       .lookup_valid  (1'b0),
       .lookup_line   ('0),
       .match_valid   (match_valid),

@@ -17,7 +17,11 @@ module iny_mshr_chk
     input logic [RdTrkPerBank-1:0] timeout_batch,
     input logic [RdTrkPerBank-1:0] timeout_head,
     input logic                    timeout_load,
-    input logic                    timeout_turn,
+    input logic                    timeout_ready,
+    input logic                    pick_timeout,
+    input logic [RdTrkPerBank-1:0] normal_ready,
+    input logic                    read_timeout_held,
+    input logic                    err_valid,
 
     input logic                                  free_valid,
     input rd_trk_t                               free_idx,
@@ -365,14 +369,36 @@ module iny_mshr_chk
   a_timeout_load_empty :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_load |-> (timeout_batch == '0));
 
-  // A due timeout is picked only on the bank's turn, and then it is the only pick.
-  a_timeout_pick_on_turn :
+  a_timeout_pick_head :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      install_pick && timeout_due[install_pick_idx] |-> timeout_turn && timeout_head[install_pick_idx]);
+      install_pick && timeout_due[install_pick_idx] |-> pick_timeout && timeout_head[install_pick_idx]);
 
-  a_normal_waits_for_batch :
+  // Timeout and normal installs alternate while both are ready.
+  logic last_pick_timeout;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_pick_timeout <= 1'b1;
+    end else if (install_pick) begin
+      last_pick_timeout <= pick_timeout;
+    end
+  end
+
+  a_timeout_after_normal :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      install_pick && timeout_turn && (timeout_batch != '0) |-> timeout_head[install_pick_idx]);
+      install_pick && pick_timeout && (normal_ready != '0) |-> !last_pick_timeout);
+
+  a_normal_after_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      install_pick && !pick_timeout && timeout_ready |-> last_pick_timeout);
+
+  a_timeout_pick_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      (timeout_ready || (normal_ready != '0)) && read_free |-> install_pick);
+
+  // A timeout install in the read stage never waits for the error slot.
+  a_timeout_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) read_timeout_held |-> !err_valid);
 
   for (genvar i = 0; i < NumTrk; i++) begin : g_age
     a_timeout_on_eighth_tick :
@@ -461,7 +487,11 @@ bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .timeout_batch   (timeout_batch_q),
     .timeout_head    (timeout_head_q),
     .timeout_load    (timeout_load),
-    .timeout_turn    (timeout_turn),
+    .timeout_ready   (timeout_ready),
+    .pick_timeout    (pick_timeout),
+    .normal_ready    (normal_ready),
+    .read_timeout_held(read_valid && read_timeout),
+    .err_valid       (err_valid),
     .free_valid      (free_valid),
     .free_idx        (free_idx),
     .free_full       (free_full),

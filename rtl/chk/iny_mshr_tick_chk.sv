@@ -1,4 +1,4 @@
-// Assertions for the shared age tick, the orphan flags and the timeout order of all read trackers.
+// Assertions for the shared age tick, the orphan flags, the timeout order and the error lane of the read trackers.
 module iny_mshr_tick_chk
   import iny_pkg::*;
 #(
@@ -14,11 +14,10 @@ module iny_mshr_tick_chk
     input logic [NumRdTrk-1:0] orphaned,
     input logic                link_active,
 
-    // timeout installs and turns
+    // timeout installs
     input logic     [NumBanks-1:0] install_valid,
     input logic     [NumBanks-1:0] install_ready,
     input install_t                install      [NumBanks],
-    input logic     [NumBanks-1:0] timeout_turn,
 
     // error lane
     input logic       [NumBanks-1:0] bank_err_valid,
@@ -68,9 +67,10 @@ module iny_mshr_tick_chk
   a_orphaned_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (orphaned & ~busy) == '0);
 
-  // TIMEOUT ORDER OVER THE BANKS
+  // TIMEOUT ORDER IN EACH BANK
   // Reference per CQID: the tick it timed out on, whether its timeout install is still owed and
-  // whether its TIMEOUT has still to leave on the error lane.
+  // whether its TIMEOUT has still to leave on the error lane. Banks send their timeouts in
+  // parallel, so only trackers of one bank are ordered.
   logic [NumRdTrk-1:0] orphaned_before;
   logic [NumRdTrk-1:0] install_owed;
   logic [NumRdTrk-1:0] log_owed;
@@ -78,8 +78,9 @@ module iny_mshr_tick_chk
   int                  timed_out_tick  [NumRdTrk];
 
   function automatic logic ahead(int other, int cqid);
-    return (timed_out_tick[other] < timed_out_tick[cqid]) ||
-        ((timed_out_tick[other] == timed_out_tick[cqid]) && (other < cqid));
+    return (other / RdTrkPerBank == cqid / RdTrkPerBank) &&
+        ((timed_out_tick[other] < timed_out_tick[cqid]) ||
+         ((timed_out_tick[other] == timed_out_tick[cqid]) && (other < cqid)));
   endfunction
 
   always_ff @(posedge clk) begin
@@ -135,16 +136,13 @@ module iny_mshr_tick_chk
     end
   end
 
-  // A timeout install enters its bank only after every timeout of an earlier tick, and of the
-  // same tick with a lower CQID, has entered.
+  // A timeout install enters its bank only after every timeout of the bank of an earlier tick, and
+  // of the same tick with a lower CQID, has entered.
   a_timeout_install_cqid_order :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) install_out_of_order == '0);
 
   a_timeout_log_cqid_order :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) !log_out_of_order);
-
-  a_timeout_turn_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(timeout_turn));
 
   // ERROR LANE
   // Events leave in the order they reached the bank slots, lowest bank first on a tie.
@@ -200,7 +198,6 @@ bind iny_mshr iny_mshr_tick_chk #(
     .install_valid (rt.install_valid),
     .install_ready (rt.install_ready),
     .install       (rt.install),
-    .timeout_turn  (timeout_turn),
     .bank_err_valid(bank_err_valid),
     .bank_err_taken(bank_err_grant),
     .lane_valid    (events.err_valid[ErrSrcMshr]),

@@ -39,18 +39,6 @@ module iny_mshr
 
   assign tick_end = tick_enable_q && (tick_count_q >= tick_last_q);
 
-  // TIMEOUT BATCHES
-  // The four banks send the timeouts of one batch in CQID order: a bank takes its turn once every
-  // lower bank has had its last timeout install taken. The next batch loads when no bank has one
-  // left. Turns come from the banks' registers only.
-  logic [NumBanks-1:0] bank_timeout_due;
-  logic [NumBanks-1:0] bank_timeout_left;
-  logic [NumBanks-1:0] timeout_turn;
-  logic                timeout_load;
-
-  assign timeout_load = (bank_timeout_left == '0) && (bank_timeout_due != '0);
-  assign timeout_turn = bank_timeout_left & ~(bank_timeout_left - 1'b1);
-
   // BANK SLICES
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_busy;
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_go_received;
@@ -80,10 +68,6 @@ module iny_mshr
         .rst_n         (rst_n),
         .abort         (!csr.link_active),
         .age_tick      (age_tick_q),
-        .timeout_load  (timeout_load),
-        .timeout_turn  (timeout_turn[b]),
-        .timeouts_due  (bank_timeout_due[b]),
-        .timeout_left  (bank_timeout_left[b]),
         .lookup_valid  (rt.lookup_valid[b]),
         .lookup_line   (rt.lookup_line[b]),
         .match_valid   (rt.match_valid[b]),

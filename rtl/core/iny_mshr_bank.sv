@@ -9,12 +9,6 @@ module iny_mshr_bank
     input logic abort,    // link down: every busy tracker installs as an abort
     input logic age_tick, // one TIMEOUT_TICK period has passed
 
-    // timeout batches shared by the four banks
-    input  logic timeout_load,  // every due timeout joins the batch
-    input  logic timeout_turn,  // this bank sends its batch
-    output logic timeouts_due,
-    output logic timeout_left,  // batch not empty or its last install not yet taken
-
     // same-line lookup
     input  logic       lookup_valid,
     input  line_addr_t lookup_line,
@@ -121,6 +115,7 @@ module iny_mshr_bank
   logic [NumTrk-1:0] timeout_batch_q;  // due timeouts loaded together, sent lowest index first
   logic [NumTrk-1:0] timeout_head_q;  // lowest tracker of the batch
   logic timeout_head_valid_q;
+  logic timeout_next_q;  // a ready timeout install goes ahead of a ready normal one
   logic [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
   age_t age_q[NumTrk];
   go_state_e go_state_q[NumTrk];
@@ -462,47 +457,65 @@ module iny_mshr_bank
   // register file at once and is made only when the read stage is free or drains this cycle.
   // While the link is down every busy tracker is picked, one per cycle, whatever it has received.
   // A timed-out tracker sends its timeout install before the install of its late messages.
-  logic [NumTrk-1:0] install_ready_trk;
+  logic [NumTrk-1:0] normal_ready;
+  logic [NumTrk-1:0] normal_grant;
   logic [NumTrk-1:0] install_grant;
-  logic [NumTrk-1:0] normal_enable;
-  logic [NumTrk-1:0] forced_ready;
+  logic              normal_any;
   logic              read_free;
   logic              read_valid;
-  logic              timeout_mode;
-  logic              timeout_pick;
+  logic              read_has_err;
+  logic              err_slot_free;
+  logic              timeout_ready;
   logic              pick_timeout;
   logic              pick_orphan;
 
-  // Only the GO and data applied this cycle arrive late, and they pass one AND and one OR.
-  assign timeout_mode = timeout_turn && !abort && timeout_head_valid_q;
-  assign normal_enable = busy_q & ~queued_q & ~timeout_due_q & {NumTrk{!timeout_mode}};
-  assign forced_ready = timeout_mode ? timeout_head_q : (busy_q & ~queued_q & {NumTrk{abort}});
-  assign install_ready_trk = (install_complete & normal_enable) | forced_ready;
-  assign install_pick = (install_ready_trk != '0) && read_free;
+  assign normal_ready = busy_q & ~queued_q & ((install_complete & ~timeout_due_q) | {NumTrk{abort}});
+  assign normal_any = (normal_ready != '0);
+
+  // A timeout install is picked only with the error slot free and not being filled, so it never
+  // holds the read stage while its TIMEOUT waits for the error lane, and fills can pass it.
+  assign err_slot_free = !err_valid && !(install_taken && read_has_err);
+  assign timeout_ready = timeout_head_valid_q && !abort && err_slot_free;
+
+  // Timeout and normal installs alternate while both are ready. The late GO and data only reach
+  // the final select through the normal OR.
+  assign pick_timeout = timeout_ready && (timeout_next_q || !normal_any);
+  assign install_grant = pick_timeout ? timeout_head_q : normal_grant;
+  assign install_pick = (pick_timeout || normal_any) && read_free;
   assign install_pick_idx = encode_onehot(install_grant);
 
   // An abort before the timeout install went out answers the operation itself.
-  assign pick_timeout = timeout_mode;
-  assign timeout_pick = install_pick && timeout_mode;
-  assign pick_orphan = (install_grant & orphaned_q & ~timeout_due_q) != '0;
+  assign pick_orphan = !pick_timeout && ((normal_grant & orphaned_q & ~timeout_due_q) != '0);
 
   iny_rr_arb #(
       .Width(NumTrk)
   ) u_install_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(install_ready_trk),
-      .advance(install_pick),
-      .grant  (install_grant)
+      .request(normal_ready),
+      .advance(install_pick && !pick_timeout),
+      .grant  (normal_grant)
   );
 
-  // TIMEOUT BATCH
-  // Due timeouts are loaded only when no bank has a batch left, so a later tick never overtakes
-  // an earlier one. The head is kept in a register to keep the batch search off the pick path.
-  // In timeout mode the head is the only request, so normal installs wait only for the batch.
-  logic [NumTrk-1:0] batch_rest;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_next_q <= 1'b0;
+    end else if (install_pick) begin
+      timeout_next_q <= !pick_timeout;
+    end
+  end
 
-  assign batch_rest = timeout_batch_q & ~timeout_head_q;
+  // TIMEOUT BATCH
+  // The bank loads its due timeouts only once its own batch is empty, so a later tick never
+  // overtakes an earlier one. The head is kept in a register to keep the batch search off the
+  // pick path.
+  logic [NumTrk-1:0] batch_rest;
+  logic              timeout_load;
+  logic              timeout_pick;
+
+  assign batch_rest   = timeout_batch_q & ~timeout_head_q;
+  assign timeout_load = !timeout_head_valid_q && (timeout_due_q != '0);
+  assign timeout_pick = install_pick && pick_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -516,16 +529,13 @@ module iny_mshr_bank
     end else if (timeout_load) begin
       timeout_batch_q      <= timeout_due_q;
       timeout_head_q       <= lowest_onehot(timeout_due_q);
-      timeout_head_valid_q <= (timeout_due_q != '0);
+      timeout_head_valid_q <= 1'b1;
     end else if (timeout_pick) begin
       timeout_batch_q      <= batch_rest;
       timeout_head_q       <= lowest_onehot(batch_rest);
       timeout_head_valid_q <= (batch_rest != '0);
     end
   end
-
-  assign timeouts_due = (timeout_due_q != '0);
-  assign timeout_left = timeout_head_valid_q || (read_valid && read_timeout);
 
   // INSTALL READ STAGE
   // The register file output is captured when the install waits in S0, so a read is never repeated.
@@ -535,7 +545,6 @@ module iny_mshr_bank
   trk_fields_t read_fields;
   logic        read_poison;
   logic        read_go_err;
-  logic        read_has_err;
 
   assign read_free     = !read_valid || install_taken;
   assign fields_rd_en  = install_pick;
