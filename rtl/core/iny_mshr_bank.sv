@@ -88,6 +88,10 @@ module iny_mshr_bank
     rd_trk_t     idx;
   } req_entry_t;
 
+  function automatic logic [NumTrk-1:0] lowest_onehot(logic [NumTrk-1:0] vector);
+    return vector & ~(vector - 1'b1);
+  endfunction
+
   function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
     rd_trk_t idx;
     idx = '0;
@@ -98,35 +102,39 @@ module iny_mshr_bank
   endfunction
 
   // TRACKER STATE
-  logic       [NumTrk-1:0] busy_q;
-  logic       [NumTrk-1:0] go_q;
-  logic       [NumTrk-1:0] data_q;
-  logic       [NumTrk-1:0] queued_q;  // picked for an install
-  logic       [NumTrk-1:0] no_data_q;
-  logic       [NumTrk-1:0] shared_q;
-  logic       [NumTrk-1:0] own_q;
-  logic       [NumTrk-1:0] poison_q;
-  logic       [NumTrk-1:0] orphaned_q;  // timed out, waits for its late messages
-  logic       [NumTrk-1:0] timeout_due_q;  // timed out, timeout install not yet picked
-  logic       [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
-  age_t                    age_q                                                        [NumTrk];
-  go_state_e               go_state_q                                                   [NumTrk];
-  line_addr_t              line_q                                                       [NumTrk];
+  logic [NumTrk-1:0] busy_q;
+  logic [NumTrk-1:0] go_q;
+  logic [NumTrk-1:0] data_q;
+  logic [NumTrk-1:0] queued_q;  // picked for an install
+  logic [NumTrk-1:0] no_data_q;
+  logic [NumTrk-1:0] shared_q;
+  logic [NumTrk-1:0] own_q;
+  logic [NumTrk-1:0] poison_q;
+  logic [NumTrk-1:0] orphaned_q;  // timed out, waits for its late messages
+  logic [NumTrk-1:0] timeout_due_q;  // timed out, timeout install not yet picked
+  logic [NumTrk-1:0] timeout_batch_q;  // due timeouts loaded together, sent lowest index first
+  logic [NumTrk-1:0] timeout_head_q;  // lowest tracker of the batch
+  logic timeout_head_valid_q;
+  logic timeout_next_q;  // a ready timeout install goes ahead of a ready normal one
+  logic [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
+  age_t age_q[NumTrk];
+  go_state_e go_state_q[NumTrk];
+  line_addr_t line_q[NumTrk];
 
-  logic                    install_pick;
-  rd_trk_t                 install_pick_idx;
-  rd_trk_t                 free_idx;  // tracker taken by the next allocation
-  logic       [NumTrk-1:0] go_applied;
-  logic       [NumTrk-1:0] data_applied;
-  logic       [NumTrk-1:0] install_complete;
-  logic       [NumTrk-1:0] waiting;
-  logic       [NumTrk-1:0] age_step;
-  logic       [NumTrk-1:0] timeout_now;
-  logic                    timeout_taken;
-  logic                    install_taken;
-  logic                    read_abort;
-  logic                    read_timeout;
-  rd_trk_t                 read_idx;
+  logic install_pick;
+  rd_trk_t install_pick_idx;
+  rd_trk_t free_idx;  // tracker taken by the next allocation
+  logic [NumTrk-1:0] go_applied;
+  logic [NumTrk-1:0] data_applied;
+  logic [NumTrk-1:0] install_complete;
+  logic [NumTrk-1:0] waiting;
+  logic [NumTrk-1:0] age_step;
+  logic [NumTrk-1:0] timeout_now;
+  logic timeout_taken;
+  logic install_taken;
+  logic read_abort;
+  logic read_timeout;
+  rd_trk_t read_idx;
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
@@ -449,40 +457,94 @@ module iny_mshr_bank
   // register file at once and is made only when the read stage is free or drains this cycle.
   // While the link is down every busy tracker is picked, one per cycle, whatever it has received.
   // A timed-out tracker sends its timeout install before the install of its late messages.
-  logic [NumTrk-1:0] install_ready_trk;
+  logic [NumTrk-1:0] normal_ready;
+  logic [NumTrk-1:0] normal_grant;
   logic [NumTrk-1:0] install_grant;
+  logic              normal_any;
   logic              read_free;
+  logic              read_valid;
+  logic              read_has_err;
+  logic              err_slot_free;
+  logic              timeout_ready;
   logic              pick_timeout;
   logic              pick_orphan;
 
-  assign install_ready_trk = busy_q & ~queued_q & (install_complete | timeout_due_q | {NumTrk{abort}});
-  assign install_pick = (install_ready_trk != '0) && read_free;
+  assign normal_ready = busy_q & ~queued_q & ((install_complete & ~timeout_due_q) | {NumTrk{abort}});
+  assign normal_any = (normal_ready != '0);
+
+  // A timeout install is picked only with the error slot free and not being filled, so it never
+  // holds the read stage while its TIMEOUT waits for the error lane, and fills can pass it.
+  assign err_slot_free = !err_valid && !(install_taken && read_has_err);
+  assign timeout_ready = timeout_head_valid_q && !abort && err_slot_free;
+
+  // Timeout and normal installs alternate while both are ready. The late GO and data only reach
+  // the final select through the normal OR.
+  assign pick_timeout = timeout_ready && (timeout_next_q || !normal_any);
+  assign install_grant = pick_timeout ? timeout_head_q : normal_grant;
+  assign install_pick = (pick_timeout || normal_any) && read_free;
   assign install_pick_idx = encode_onehot(install_grant);
 
   // An abort before the timeout install went out answers the operation itself.
-  assign pick_timeout = !abort && ((install_grant & timeout_due_q) != '0);
-  assign pick_orphan = (install_grant & orphaned_q & ~timeout_due_q) != '0;
+  assign pick_orphan = !pick_timeout && ((normal_grant & orphaned_q & ~timeout_due_q) != '0);
 
   iny_rr_arb #(
       .Width(NumTrk)
   ) u_install_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(install_ready_trk),
-      .advance(install_pick),
-      .grant  (install_grant)
+      .request(normal_ready),
+      .advance(install_pick && !pick_timeout),
+      .grant  (normal_grant)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_next_q <= 1'b0;
+    end else if (install_pick) begin
+      timeout_next_q <= !pick_timeout;
+    end
+  end
+
+  // TIMEOUT BATCH
+  // The bank loads its due timeouts only once its own batch is empty, so a later tick never
+  // overtakes an earlier one. The head is kept in a register to keep the batch search off the
+  // pick path.
+  logic [NumTrk-1:0] batch_rest;
+  logic              timeout_load;
+  logic              timeout_pick;
+
+  assign batch_rest   = timeout_batch_q & ~timeout_head_q;
+  assign timeout_load = !timeout_head_valid_q && (timeout_due_q != '0);
+  assign timeout_pick = install_pick && pick_timeout;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_batch_q      <= '0;
+      timeout_head_q       <= '0;
+      timeout_head_valid_q <= 1'b0;
+    end else if (abort) begin
+      timeout_batch_q      <= '0;
+      timeout_head_q       <= '0;
+      timeout_head_valid_q <= 1'b0;
+    end else if (timeout_load) begin
+      timeout_batch_q      <= timeout_due_q;
+      timeout_head_q       <= lowest_onehot(timeout_due_q);
+      timeout_head_valid_q <= 1'b1;
+    end else if (timeout_pick) begin
+      timeout_batch_q      <= batch_rest;
+      timeout_head_q       <= lowest_onehot(batch_rest);
+      timeout_head_valid_q <= (batch_rest != '0);
+    end
+  end
 
   // INSTALL READ STAGE
   // The register file output is captured when the install waits in S0, so a read is never repeated.
-  logic        read_valid;
   logic        read_held;
   logic        read_orphan;
   trk_fields_t read_hold;
   trk_fields_t read_fields;
   logic        read_poison;
   logic        read_go_err;
-  logic        read_has_err;
 
   assign read_free     = !read_valid || install_taken;
   assign fields_rd_en  = install_pick;
