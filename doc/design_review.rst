@@ -576,8 +576,8 @@ R31), and a second one the concrete mechanism with the new decisions (rows F1 to
    * - F17
      - "Lowest source" for ERR_FIRST ties could not be checked, because sources were not numbered.
      - medium
-     - The specification numbers the sources and orders the H2D input's events by acceptance. The order of
-       several events of one source stays unspecified (listed).
+     - The specification numbers the sources and orders the H2D input's events by acceptance. Of trackers of one
+       source that time out on one tick, the lowest CQID is recorded (rows H1 to H9).
      - ``err_first_tie_1`` and ``_2``
    * - F18
      - The line logged for an illegal message to a busy read tracker reallocated in the window was not
@@ -672,3 +672,86 @@ all its lines are in. One reviewer read that plan (rows G1 to G7).
      - low
      - Elaboration fails for a threshold above the buffer size.
      - ``make lint``
+
+Registered retire pick and the first-error order of one tick
+------------------------------------------------------------
+
+The second full-build timing left one failing chain: the two write-tracker retire picks drove the retiring vector
+live into every bank's S2 and S3. We registered the picks, so a tracker retires in the cycle after its pick. The
+same change settled which TIMEOUT the error log records first when trackers of one source time out on one tick: the
+lowest CQID. One reviewer read the requirements, the specification and the plan of both changes and worked cases
+through them (rows H1 to H9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - With retirements always first in a lane, a fast host keeps the lane busy with retirements of reused trackers
+       and a due timeout waits without bound.
+     - medium
+     - The lane takes the timeout first unless it took one in the cycle before while a retirement waits, so the two
+       alternate and the specified two cycles per other tracker of the tick hold.
+     - ``wr_timeout_bulk_1``, ``write_timeout_bulk_1``, ``wr_timeout_tie_1`` and ``_2``
+   * - H2
+     - With a ``TIMEOUT_TICK`` of a few cycles, lower CQIDs of a later tick are answered ahead of the rest of an
+       earlier tick, and the bound of an earlier tracker grows with them.
+     - medium
+     - None for write trackers (listed). The read trackers load a tick's timeouts into a batch per bank only when
+       the batch is empty.
+     - listed; read side by assertion in ``iny_mshr_chk``
+   * - H3
+     - A tracker unbound at its tick is bound before its timeout is answered. It either logs a CQID after higher
+       ones of the tick or logs 4095 while it holds a CQID.
+     - medium
+     - The specification takes the CQID held at the tick. Such a tracker timed out before its request went out and
+       logs 4095 after the bound ones.
+     - ``wr_timeout_tie_1`` and ``_2``
+   * - H4
+     - A due bit kept by CQID outlives its tracker. The CQID is bound again and the new write is orphaned a few
+       cycles after allocation.
+     - high
+     - The candidate carries its tracker index and is dropped unless that tracker's timeout flag is still set. The
+       due vectors are rebuilt every cycle from the flags.
+     - assertions in ``iny_wb_chk``, ``wr_timeout_tie_1`` and ``_2``
+   * - H5
+     - Timeout installs picked ahead of fills delay a fill's install past the specified 10 + 5r cycles, and a snoop
+       parked on that line waits with it.
+     - medium
+     - The bank alternates timeout installs with fill installs when both wait, and takes its timeouts lowest index
+       first among themselves. The specification's window grows to 15 + 10r cycles while timeout installs are due in
+       the bank. The harness still allows 10 + 5r there, which is stricter (listed).
+     - assertions ``a_timeout_after_normal`` and ``a_normal_after_timeout`` in ``iny_mshr_chk``; no directed
+       test (listed)
+   * - H6
+     - Many read trackers of one bank timing out on one tick break the specified timeout bound, which had no growth
+       term for read trackers.
+     - medium
+     - The specification adds 14 cycles for every other read tracker of the bank that times out on the tick, up
+       to 8 x TIMEOUT_TICK + 898 cycles, from one fill install and four snoops ahead of each timeout install.
+     - ``timeout_rd_any_1`` and the other read timeout tests for one tracker; the growth is not measured
+       (listed)
+   * - H7
+     - A merge of the bank error slots that takes waited events first, lowest bank among them, lets two busy banks
+       alternate and starve a third.
+     - medium
+     - The merge takes events oldest first by arrival and the lowest bank among equals, so no bank waits more than
+       three cycles.
+     - assertions in ``iny_mshr_tick_chk``, ``err_first_tie_1`` and ``_2``
+   * - H8
+     - "Ordered by CQID" cannot hold past the first event, because the banks run in parallel.
+     - low
+     - The specification orders only the first TIMEOUT logged of a tick and leaves the others open.
+     - ``err_first_tie_1`` and ``_2``
+   * - H9
+     - A retirement picked just before a link-down executes in the first cycle of recovery with OKAY, or is answered
+       twice, once by the lane and once by the abort.
+     - high
+     - A completion takes its error from the abort and link state of the retirement cycle. Aborted trackers retire
+       only through the lanes, so a staged pick answers its tracker once.
+     - ``link_down_mid_traffic_1``, ``link_down_twice_1`` and the write-tracker assertions
