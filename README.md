@@ -83,20 +83,20 @@ specification, and a snoop over it fails the test.
 
 | measure | make target, test | result | target |
 | --- | --- | --- | --- |
-| Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.39 GB/s, 93.3% | 92%, PASS |
-| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 82.4% / 27.7% | 80%, PASS / MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.8% / 54.5% | 80%, PASS / MISS |
-| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 18 cycles | 16 / 64, PASS |
-| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 10 cycles | 16 / 64, PASS |
+| Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.32 GB/s, 93.1% | 92%, PASS |
+| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 82.8% / 27.6% | 80%, PASS / MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.3% / 54.4% | 80%, PASS / MISS |
+| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 15 cycles | 16 / 64, PASS |
+| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 14 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `make test`, `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
 | Same, snoops aimed at pending fills | `make test`, `snoop_fill_1` | 10 / 52 cycles | 16 / 64, PASS |
 | Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 11 / 40 cycles | 16 / 64, PASS |
-| Same, four ports at full rate on the lines of one set | `make test`, `set_stream_1` | 10 / 17 cycles | 16 / 64, PASS |
-| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 9 (4 snoops with no fill pending) / 78 cycles | 16 / 64, PASS / MISS |
+| Same, four ports at full rate on the lines of one set | `make test`, `set_stream_1` | 10 / 15 cycles | 16 / 64, PASS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 9 (2 snoops with no fill pending) / 75 cycles | 16 / 64, PASS / MISS |
 | Hit burst into one port | `make test`, `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
-| Reads of one bank beside weak writes streamed into it at the cap | `make test`, `weak_stream_reads_1` | 0.942 lines per cycle | 0.922 from the specification's rates, PASS |
+| Reads of one bank beside weak writes streamed into it at the cap | `make test`, `weak_stream_reads_1` | 0.944 lines per cycle | 0.922 from the specification's rates, PASS |
 | Synthesis of the full build at 425 MHz, slow corner, data pins, ideal clock: worst setup slack, total | `make synth` (RTL before the complete-burst R start) | -794 ps, -169.6 ns; 940,116 cells, 634,008 um2, 402 macros, 60 minutes, 13.6 GB peak | 0 ps, MISS |
 | Same, worst hold slack before clock tree synthesis | `make synth` | -65 ps | |
 | Named paths of `make synth`: snoop response pick / S2 compare with S3 forwarding / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` | +1,109 / -132 / +1,325 / +364 / +1,227 / +1,656 ps | 0 ps |
@@ -113,13 +113,14 @@ specification, and a snoop over it fails the test.
 
 | item | reason |
 | --- | --- |
-| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.7% in `mixed_bw` and 54.5% in `mixed_wr_200`. |
-| Snoop latency in `go_snoop_r3_2`: 78 cycles at the 99.9th percentile of all snoops (target 64, was 59) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
+| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.6% in `mixed_bw` and 54.4% in `mixed_wr_200`. |
+| Snoop latency in `go_snoop_r3_2`: 75 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -794 ps worst setup slack and -169.6 ns in all on the full build (the previous release, with the write-tracker grant, gave -1,107 ps and -758.7 ns). Every path over -400 ps starts at the write-tracker retire stage and runs through the retire pick into the retiring vector, which each bank's S2 and S3 read live to drop a tracker that retires in flight (design review R2), then into the S3 victim choice and evict line: about 1.3 ns in `iny_wb` and 1.8 ns in the bank. The S2 compare with S3 forwarding fails by 132 ps on the same start point. The next change registers the retire pick, so that the banks read the retiring vector from flops and a retirement takes effect one cycle after its pick. The run was on the RTL before the complete-burst R start, which changes only `iny_axi_in_rd`. |
 | `make pnr` | `iny_ord` (previous release's RTL, unchanged) and `iny_d2h_arb` are routed and pass at both corners. `iny_data_bank` stopped in clock tree synthesis at its buffer limit (RSZ-0060) and `iny_mshr_bank` in detailed placement (DPL-0036), each on its first run of this release. The other 11 units had no run on this release. The write-tracker lines and their CAM are two units, `iny_wb_lines` (37,453 cells by `scripts/unit_cells.sh --mapped`) and `iny_wb_cam` (22,220), both below the 50,000 per layout unit, and neither has been laid out. |
 | Netlist checks | `make gls` and `make xreset` are built but have not run on a netlist. Their 256 KiB synthesis needs the machine alone, and the gate-level harness runs without the bound checkers. |
-| First-error record within one source | Of several errors of one class from one source (for example TIMEOUT of several trackers on one tick), the specification leaves open which is recorded, so the tests accept any of them. Between sources the lowest source wins. The read trackers of the four banks reach the log through a round-robin merge, so a rule by tracker number would need a different merge. |
+| First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. |
+| Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). No test measures either, and the harness still allows `10 + 5r` for the snoop figures, which is stricter. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
 | Illegal Drop with timeouts off | A tracker given an illegal GO_WritePull_Drop is left as it was. With TIMEOUT_TICK 0 it then waits for a legal answer, a link-down or a reset, and so do operations of its line and an ordered write behind it (design review F15). |
 | Held write entries | Each bank keeps one write tracker for its victims, so at most 76 trackers serve writes while the victim registers are full, and every parked victim wakes on a refill while only one takes it. `weak_recall` follows a change of WEAK_WRITE_CAP, so rewriting the same value recalls nothing. |
@@ -128,7 +129,7 @@ specification, and a snoop over it fails the test.
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
-| Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The read-tracker case (256 on one tick) was not analysed. |
+| Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The timeout answers of one tick go lowest bound CQID first, one at a time, alternating with retirements. |
 | Weak writes behind orphaned weak-write trackers | When every weak slot is held by an orphaned tracker whose host never answers, a weak write waits until a link-down or a raise of WEAK_WRITE_CAP (design review R26). The specification promises no timeout for an operation that holds no tracker. |
 | Scoreboard and link-downs | The scoreboard does not flag OKAY for an operation accepted before a link-down. Only `link_down_twice_1` checks it. |
 | Fill reuse | A reused read tracker's request waits until the data bank has read the old fill entry. This relies on every normal install with data reading its fill entry, which an assertion checks. |
