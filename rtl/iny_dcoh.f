@@ -33,6 +33,7 @@ rtl/core/iny_axi_burst_lines.sv
 rtl/core/iny_axi_in.sv
 rtl/core/iny_axi_in_rd.sv
 rtl/core/iny_axi_in_wr.sv
+rtl/core/iny_axi_in_lanes.sv
 rtl/core/iny_d2h_arb.sv
 rtl/core/iny_data.sv
 rtl/core/iny_data_bank.sv

@@ -184,6 +184,7 @@ my %test_of = (
   'iny_axi_burst'       => 'rd_hit_miss_1',
   'iny_axi_burst_lines' => 'rd_hit_miss_1',
   'iny_axi_in'          => 'rw_many_sets_1',
+  'iny_axi_in_lanes'    => 'rw_many_sets_1',
   'iny_axi_in_rd'       => 'rd_hit_miss_1',
   'iny_axi_in_wr'       => 'own_write_1',
   'iny_ord'             => 'rd_hit_miss_1',

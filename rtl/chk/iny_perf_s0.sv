@@ -292,7 +292,12 @@ bind iny_dcoh iny_perf_s0 u_perf_s0 (
     .walk_take({
       u_axi_in_3.u_rd.issue_take, u_axi_in_2.u_rd.issue_take, u_axi_in_1.u_rd.issue_take, u_axi_in_0.u_rd.issue_take
     }),
-    .walk_bank({u_axi_in_3.read_bank, u_axi_in_2.read_bank, u_axi_in_1.read_bank, u_axi_in_0.read_bank}),
+    .walk_bank({
+      u_axi_in_3.u_lanes.read_bank,
+      u_axi_in_2.u_lanes.read_bank,
+      u_axi_in_1.u_lanes.read_bank,
+      u_axi_in_0.u_lanes.read_bank
+    }),
     .slot_any({u_axi_in_3.u_rd.slot_any, u_axi_in_2.u_rd.slot_any, u_axi_in_1.u_rd.slot_any, u_axi_in_0.u_rd.slot_any}),
     .rob_used({u_axi_in_3.u_rd.rob_used, u_axi_in_2.u_rd.rob_used, u_axi_in_1.u_rd.rob_used, u_axi_in_0.u_rd.rob_used}),
     .rob_filled({

@@ -155,230 +155,63 @@ module iny_axi_in
       .seg_inactive   (write_inactive)
   );
 
-  // WRITE FENCE
-  // Every weak op ahead of the head in AW order is either in a write lane queue, taken last cycle
-  // or counted in weak_pending, so an ordered write at the head waits for all three to clear.
+  // LANES
   localparam int unsigned LaneDepth = 4;
-  localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1);
-
-  bank_t write_bank;
-  lop_kind_e write_kind;
-  line_op_t write_op;
-  logic [NumBanks-1:0] write_queue_full;
-  logic [WeakQueuedW-1:0] weak_queued;
-  logic weak_issue_q;
-  logic weak_ahead;
-  logic write_ordered;
-  logic write_held;
-  logic write_fail;
-  logic write_push;
-
-  always_comb begin
-    unique case (write_class)
-      WR_CLASS_OWN: write_kind = LOP_WR_OWN;
-      WR_CLASS_WEAK: write_kind = LOP_WR_WEAK;
-      WR_CLASS_STRONG: write_kind = LOP_WR_STRONG;
-      default: write_kind = LOP_FLUSH;
-    endcase
-  end
-
-  assign write_op = '{
-          kind: write_kind,
-          line: write_line,
-          full: write_full,
-          port: port_t'(Port),
-          rob_slot: '0,
-          wbuf_idx: (write_class == WR_CLASS_FLUSH) ? '0 : write_wbuf_idx,
-          burst: write_burst,
-          inactive: write_inactive
-      };
-
-  assign write_bank = bank_of(write_line);
-  assign write_ordered = csr.ctrl.ordered_mask[Port][write_id];
-  assign weak_ahead = ord.weak_pending[Port] || weak_issue_q || (weak_queued != '0);
-  assign write_held = write_ordered && weak_ahead;
-  assign write_fail = write_valid && write_held && ord.weak_orphaned[Port];
-  assign write_push = write_valid && !write_held && !write_queue_full[write_bank];
-  assign write_ready = write_push || write_fail;
-
-  // An ordered write held behind an orphaned weak write fails without entering a bank.
-  assign ord.fail_valid[Port] = write_fail;
-  assign ord.fail_burst[Port] = write_burst;
-  assign drop_valid = write_fail && (write_class != WR_CLASS_FLUSH);
-  assign drop_idx = write_wbuf_idx;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weak_issue_q <= 1'b0;
-      weak_queued  <= '0;
-    end else begin
-      weak_issue_q <= ord.weak_issue[Port];
-      weak_queued <= weak_queued + WeakQueuedW'(write_push && (write_kind == LOP_WR_WEAK)) -
-          WeakQueuedW'(ord.weak_issue[Port]);
-    end
-  end
-
-  // READ STEERING
-  bank_t read_bank;
-  line_op_t read_op;
-  logic [NumBanks-1:0] read_queue_full;
-
-  assign read_bank = bank_of(read_line);
-  assign read_ready = !read_queue_full[read_bank];
-
-  assign read_op = '{
-          kind: LOP_READ,
-          line: read_line,
-          full: 1'b0,
-          port: port_t'(Port),
-          rob_slot: read_slot,
-          wbuf_idx: '0,
-          burst: '0,
-          inactive: read_inactive
-      };
-
-  // LANE QUEUES
-  // Each bank has a read and a write queue, so an op that its bank holds back stops only the ops
-  // behind it in the same queue. Ops of one line share a bank, which keeps writes of one line in
-  // AW order.
   localparam int unsigned ReadLane = 2 * Port;
   localparam int unsigned WriteLane = 2 * Port + 1;
-  localparam int unsigned LaneCountW = $clog2(LaneDepth + 1);
 
-  logic [NumBanks-1:0] read_queue_valid;
-  logic [NumBanks-1:0] read_take;
-  logic [NumBanks-1:0] write_queue_valid;
-  logic [NumBanks-1:0] write_lane_valid;
-  logic [NumBanks-1:0] write_take;
-  logic [NumBanks-1:0] weak_head;
-  line_op_t [NumBanks-1:0] read_head;
-  line_op_t [NumBanks-1:0] write_head;
+  logic [NumBanks-1:0] read_lane_valid;
+  logic [NumBanks-1:0] read_lane_ready;
   line_op_t [NumBanks-1:0] read_lane_op;
+  logic [NumBanks-1:0] write_lane_valid;
+  logic [NumBanks-1:0] write_lane_ready;
   line_op_t [NumBanks-1:0] write_lane_op;
-  logic [NumBanks-1:0][LaneCountW-1:0] read_count;
-  logic [NumBanks-1:0][LaneCountW-1:0] write_count;
-  logic weak_token_valid;
-  bank_t weak_token_bank;
+
+  iny_axi_in_lanes #(
+      .Port     (Port),
+      .LaneDepth(LaneDepth)
+  ) u_lanes (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .link_down       (csr.link_down),
+      .ordered_mask    (csr.ctrl.ordered_mask[Port]),
+      .read_valid      (read_valid),
+      .read_ready      (read_ready),
+      .read_line       (read_line),
+      .read_slot       (read_slot),
+      .read_inactive   (read_inactive),
+      .write_valid     (write_valid),
+      .write_ready     (write_ready),
+      .write_line      (write_line),
+      .write_full      (write_full),
+      .write_class     (write_class),
+      .write_wbuf_idx  (write_wbuf_idx),
+      .write_burst     (write_burst),
+      .write_id        (write_id),
+      .write_inactive  (write_inactive),
+      .drop_valid      (drop_valid),
+      .drop_idx        (drop_idx),
+      .fail_valid      (ord.fail_valid[Port]),
+      .fail_burst      (ord.fail_burst[Port]),
+      .weak_issue      (ord.weak_issue[Port]),
+      .weak_pending    (ord.weak_pending[Port]),
+      .weak_orphaned   (ord.weak_orphaned[Port]),
+      .read_lane_valid (read_lane_valid),
+      .read_lane_op    (read_lane_op),
+      .read_lane_ready (read_lane_ready),
+      .write_lane_valid(write_lane_valid),
+      .write_lane_op   (write_lane_op),
+      .write_lane_ready(write_lane_ready)
+  );
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic read_push;
-    logic write_lane_push;
-    logic [LaneCountW-1:0] read_stale;
-    logic [LaneCountW-1:0] write_stale;
-    line_op_t read_marked;
-    line_op_t write_marked;
-
-    assign read_push = read_valid && read_ready && (read_bank == bank_t'(b));
-    assign write_lane_push = write_push && (write_bank == bank_t'(b));
-
-    iny_fifo #(
-        .Depth(LaneDepth),
-        .Width($bits(line_op_t))
-    ) u_read_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (read_push),
-        .push_data(read_op),
-        .pop      (read_take[b]),
-        .head     (read_head[b]),
-        .not_empty(read_queue_valid[b]),
-        .full     (read_queue_full[b]),
-        .count    (read_count[b])
-    );
-
-    iny_fifo #(
-        .Depth(LaneDepth),
-        .Width($bits(line_op_t))
-    ) u_write_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (write_lane_push),
-        .push_data(write_op),
-        .pop      (write_take[b]),
-        .head     (write_head[b]),
-        .not_empty(write_queue_valid[b]),
-        .full     (write_queue_full[b]),
-        .count    (write_count[b])
-    );
-
-    // Every op held at a link-down fails, however many link-downs pass before it leaves. The ops
-    // present are the oldest of the queue, so a stale count at the head replaces a flag per entry.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        read_stale  <= '0;
-        write_stale <= '0;
-      end else if (csr.link_down) begin
-        read_stale  <= read_count[b] + LaneCountW'(read_push) - LaneCountW'(read_take[b]);
-        write_stale <= write_count[b] + LaneCountW'(write_lane_push) - LaneCountW'(write_take[b]);
-      end else begin
-        if (read_take[b] && (read_stale != '0)) read_stale <= read_stale - 1'b1;
-        if (write_take[b] && (write_stale != '0)) write_stale <= write_stale - 1'b1;
-      end
-    end
-
-    always_comb begin
-      read_marked = read_head[b];
-      read_marked.inactive = read_head[b].inactive || (read_stale != '0);
-      write_marked = write_head[b];
-      write_marked.inactive = write_head[b].inactive || (write_stale != '0);
-    end
-
-    assign read_lane_op[b] = read_marked;
-    assign write_lane_op[b] = write_marked;
-
-    assign weak_head[b] = write_queue_valid[b] && (write_head[b].kind == LOP_WR_WEAK);
-    assign write_lane_valid[b] = write_queue_valid[b] &&
-        (!weak_head[b] || (weak_token_valid && (weak_token_bank == bank_t'(b))));
-
-    assign lineop.valid[b][ReadLane] = read_queue_valid[b];
+    assign lineop.valid[b][ReadLane] = read_lane_valid[b];
     assign lineop.op[b][ReadLane] = read_lane_op[b];
-    assign read_take[b] = read_queue_valid[b] && lineop.ready[b][ReadLane];
+    assign read_lane_ready[b] = lineop.ready[b][ReadLane];
 
     assign lineop.valid[b][WriteLane] = write_lane_valid[b];
     assign lineop.op[b][WriteLane] = write_lane_op[b];
-    assign write_take[b] = write_lane_valid[b] && lineop.ready[b][WriteLane];
+    assign write_lane_ready[b] = lineop.ready[b][WriteLane];
   end
-
-  // WEAK TOKEN
-  // The ordering unit counts one weak issue per cycle, so only the bank queue holding the token
-  // offers a weak op. The token stays until that op is taken, which keeps the lane valid stable.
-  logic [NumBanks-1:0] weak_request;
-  logic [NumBanks-1:0] weak_grant;
-  logic weak_token_take;
-  logic weak_token_load;
-  bank_t weak_grant_bank;
-
-  assign weak_token_take = weak_token_valid && write_take[weak_token_bank];
-  assign weak_token_load = !weak_token_valid || weak_token_take;
-  assign weak_request = weak_head & ~(weak_token_valid ? (NumBanks'(1) << weak_token_bank) : '0);
-
-  iny_rr_arb #(
-      .Width(NumBanks)
-  ) u_weak_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(weak_request),
-      .advance(weak_token_load),
-      .grant  (weak_grant)
-  );
-
-  always_comb begin
-    weak_grant_bank = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (weak_grant[b]) weak_grant_bank = bank_t'(b);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weak_token_valid <= 1'b0;
-      weak_token_bank  <= '0;
-    end else if (weak_token_load) begin
-      weak_token_valid <= (weak_request != '0);
-      weak_token_bank  <= weak_grant_bank;
-    end
-  end
-
-  assign ord.weak_issue[Port] = weak_token_take;
 
 endmodule
