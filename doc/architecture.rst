@@ -76,7 +76,9 @@ Units
    * - ``iny_axi_in``
      - One per port. Splits bursts into line operations, merges W beats and strobes per line in a 32-line write
        buffer, classifies each line (read, ownership, weak, strong, flush; full or partial), keeps a 128-line read
-       reorder buffer and returns R and B in order per ID.
+       reorder buffer and returns R and B in order per ID. The read side (``iny_axi_in_rd``), the write side
+       (``iny_axi_in_wr``) and the fence with the bank lane queues and weak token (``iny_axi_in_lanes``) are laid
+       out as separate units.
    * - ``iny_tag``
      - Four bank pipelines: arbitration, tag and state arrays, victim choice, replay buffer, and every coherence
        decision.

@@ -10,9 +10,10 @@ done
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: FLOW_HOME not set to the OpenROAD flow"; exit 1; }
 
 # One instance of each replicated unit, smallest first by ASAP7 cells (scripts/unit_cells.sh --mapped).
-# iny_wb is only wiring, and its six modules together are past what one unit layout holds, so each is laid out alone.
-default_units="iny_d2h_arb iny_wb_alloc iny_wb_retire iny_maint iny_h2d_in iny_ord iny_wb_issue iny_wb_cam iny_wb_entry \
-iny_mshr_bank iny_snp iny_tag_bank iny_data_bank iny_wb_lines iny_axi_in"
+# iny_wb and iny_axi_in are only wiring. The modules of each together are past what one unit layout holds, so each
+# module is laid out alone.
+default_units="iny_d2h_arb iny_wb_alloc iny_axi_in_lanes iny_wb_retire iny_axi_in_wr iny_maint iny_h2d_in iny_ord \
+iny_wb_issue iny_wb_cam iny_wb_entry iny_mshr_bank iny_snp iny_tag_bank iny_data_bank iny_axi_in_rd iny_wb_lines"
 units=${INY_PNR_UNITS:-$default_units}
 work=${INY_PNR_WORK:-$repo/obj/pnr}
 cores=${INY_PNR_CORES:-$(nproc)}

@@ -117,7 +117,7 @@ specification, and a snoop over it fails the test.
 | Snoop latency in `go_snoop_r3_2`: 78 cycles at the 99.9th percentile of all snoops (target 64, was 59) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -794 ps worst setup slack and -169.6 ns in all on the full build (the previous release, with the write-tracker grant, gave -1,107 ps and -758.7 ns). Every path over -400 ps starts at the write-tracker retire stage and runs through the retire pick into the retiring vector, which each bank's S2 and S3 read live to drop a tracker that retires in flight (design review R2), then into the S3 victim choice and evict line: about 1.3 ns in `iny_wb` and 1.8 ns in the bank. The S2 compare with S3 forwarding fails by 132 ps on the same start point. The next change registers the retire pick, so that the banks read the retiring vector from flops and a retirement takes effect one cycle after its pick. The run was on the RTL before the complete-burst R start, which changes only `iny_axi_in_rd`. |
-| `make pnr` | `iny_ord` (previous release's RTL, unchanged) and `iny_d2h_arb` are routed and pass at both corners. `iny_data_bank` stopped in clock tree synthesis at its buffer limit (RSZ-0060) and `iny_mshr_bank` in detailed placement (DPL-0036), each on its first run of this release. The other 11 units had no run on this release. The write-tracker lines and their CAM are two units, `iny_wb_lines` (37,453 cells by `scripts/unit_cells.sh --mapped`) and `iny_wb_cam` (22,220), both below the 50,000 per layout unit, and neither has been laid out. |
+| `make pnr` | `iny_ord` (previous release's RTL, unchanged) and `iny_d2h_arb` are routed and pass at both corners. `iny_data_bank` stopped in clock tree synthesis at its buffer limit (RSZ-0060) and `iny_mshr_bank` in detailed placement (DPL-0036), each on its first run of this release. The other 13 units had no run on this release. The write-tracker lines and their CAM are two units, `iny_wb_lines` (37,453 cells by `scripts/unit_cells.sh --mapped`) and `iny_wb_cam` (22,220), both below the 50,000 per layout unit, and neither has been laid out. The AXI port, 50,815 cells as one unit, is laid out as `iny_axi_in_rd` (31,994), `iny_axi_in_wr` (10,193) and `iny_axi_in_lanes` (8,601), none of which has been laid out yet. |
 | Netlist checks | `make gls` and `make xreset` are built but have not run on a netlist. Their 256 KiB synthesis needs the machine alone, and the gate-level harness runs without the bound checkers. |
 | First-error record within one source | Of several errors of one class from one source (for example TIMEOUT of several trackers on one tick), the specification leaves open which is recorded, so the tests accept any of them. Between sources the lowest source wins. The read trackers of the four banks reach the log through a round-robin merge, so a rule by tracker number would need a different merge. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
