@@ -5,11 +5,11 @@ cover
 
 [options]
 bogus: mode bmc
-bogus: depth 14
+bogus: depth 16
 wr_cqid: mode bmc
-wr_cqid: depth 14
+wr_cqid: depth 16
 cover: mode cover
-cover: depth 14
+cover: depth 16
 
 [engines]
 bogus: smtbmc bitwuzla

@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 out=obj/formal
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1800}
 
 # TASKS
 # sby file, task, property and unit as printed, longest first

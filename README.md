@@ -103,7 +103,7 @@ specification, and a snoop over it fails the test.
 | Unit layout, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` | 6,452 cells, +299 / +54, +617 / +2 ps, 0 DRC, 0 unrouted, 47 minutes | PASS |
 | Same | `make pnr`, `iny_ord` (RTL unchanged since its run) | 19,184 cells, +764 / +47, +835 / +1 ps, 0 DRC, 0 unrouted | PASS |
 | Line and branch coverage, cover points | `make coverage` | 99.2% (1,641 of 1,654), 99.1% (1,258 of 1,270), 63 cover points | 90%, all hit |
-| Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 14 to 24 cycles, covers) | |
+| Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 33 of 33 killed, none waived | |
 | Murphi models | `make rumur` | clean: 1,302,399 states (protocol), 1,214,312 (pipeline), 53,833 (liveness), every fix-off copy fails | |
 | CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 29.5 minutes, 3,439 CPU-seconds, every step run (on the commit before the coverage exclusion and cover-point name were fixed, so coverage failed there) | 60 minutes, PASS |
@@ -138,6 +138,6 @@ specification, and a snoop over it fails the test.
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb_lines` reads the tracker lines 80-to-1 five times, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. `make synth` reports each by name. |
 | Plain harness in CI | CI runs the top-level tests only on the coverage-instrumented harness (`TEST_COVERAGE=1`, 900-second limit per test). The plain `-Os` harness that `make test` builds alone is not run in CI. A test killed by the scoreboard runs to its end, so mutant rows killed that way take their whole run. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
-| Formal proofs | Four of the six proofs are bounded (14 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
+| Formal proofs | Four of the six proofs are bounded (16 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
 | Performance monitors | `iny_perf_mon`, `iny_perf_s0` and `iny_perf_replay` reach into the tag banks, the replay buffers and the AXI ports by hierarchical name and assume four banks. Each port's read stall is charged to one bank, not to its oldest operation. |
 | Synthesis front end | The flow's `--keep-hierarchy` read of this yosys-slang drops real drivers of interface-array modport outputs, so `syn/canonicalize.tcl` reads the design again, flat, through the flow's own canonicalize hook. |
