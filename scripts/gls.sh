@@ -6,11 +6,12 @@ repo=$(pwd)
 
 test_name=${INY_GLS_TEST:-rw_one_line_1}
 limit=${INY_GLS_TIMEOUT:-7200}
+build_limit=${INY_GLS_BUILD_TIMEOUT:-14400}
 work=obj/gls
 bin=$work/iny_sim_gls
 mkdir -p "$work"
 
-for tool in verilator make timeout /usr/bin/time; do
+for tool in verilator make timeout awk /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "gls: $tool not found"; exit 1; }
 done
 netlist=$(scripts/gls_netlist.sh) || { echo "gls: no netlist"; exit 1; }
@@ -30,6 +31,22 @@ done
 
 # HARNESS BUILD
 # The bound checkers name RTL modules, which the flat netlist does not contain, so they are left out.
+# Verilator holds about 22 KB per inlined ASAP7 cell, measured on unit netlists of 18,000 and 76,000 cells.
+# The build is refused when that and a 4 GB margin do not fit in free memory, because running out would
+# take other jobs down with it.
+cell_count=$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' "$netlist" || true)
+need_kib=$(( cell_count * 22 + 4 * 1024 * 1024 ))
+avail_kib=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
+if [ "${INY_GLS_SKIP_MEM_CHECK:-0}" != 1 ] && [ "$avail_kib" -lt "$need_kib" ]; then
+  echo "gls: the netlist model of $cell_count cells needs about $((need_kib / 1048576)) GB with the margin," \
+    "and $((avail_kib / 1048576)) GB is available"
+  echo "FAIL gls $test_name (not run)"
+  exit 1
+fi
+
+# Each compile job of the netlist model takes a few GB, so the job count follows free memory. The model
+# is compiled at -O1, because -Os takes about four times as long on this much generated code.
+jobs=${DV_JOBS:-$(scripts/jobs.sh 3072 4)}
 files=$work/iny_dcoh_gls.f
 {
   echo "--timescale 1ns/10ps"
@@ -40,14 +57,18 @@ files=$work/iny_dcoh_gls.f
 cmp -s "$files.new" "$files" && rm "$files.new" || mv "$files.new" "$files"
 
 build_start=$SECONDS
-if ! /usr/bin/time -f "%e s %M KiB" -o "$work/build.time" \
-    make --no-print-directory "$bin" DV_RTL_F="$files" DV_CHK_F= DV_OBJ_DIR="$work/vsim" DV_SIM_BIN="$bin" \
-    > "$work/build.log" 2>&1; then
+rc=0
+/usr/bin/time -f "%e s %M KiB" -o "$work/build.time" timeout "$build_limit" \
+  make --no-print-directory "$bin" DV_RTL_F="$files" DV_CHK_F= DV_OBJ_DIR="$work/vsim" DV_SIM_BIN="$bin" \
+  DV_JOBS="$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 > "$work/build.log" 2>&1 || rc=$?
+if [ "$rc" -ne 0 ]; then
   grep -m10 -E '%Error|error:' "$work/build.log" || tail -20 "$work/build.log"
-  echo "gls: harness build failed, see $work/build.log"
+  [ "$rc" -eq 124 ] && echo "gls: harness build timed out after ${build_limit} s"
+  echo "gls: harness build failed (exit status $rc, $(tail -1 "$work/build.time")), see $work/build.log"
+  echo "FAIL gls $test_name (not run)"
   exit 1
 fi
-echo "gls: harness built in $((SECONDS - build_start)) s ($(cat "$work/build.time"))"
+echo "gls: harness without the bound checkers built in $((SECONDS - build_start)) s with $jobs jobs ($(cat "$work/build.time"))"
 
 # TEST
 args=$(awk -v name="$test_name" '$1 == name { $1 = ""; print; exit }' dv/tests/list.txt)

@@ -5,9 +5,11 @@ cd "$(dirname "$0")/.."
 repo=$(pwd)
 
 work=obj/gls
+compile_limit=${INY_XRESET_COMPILE_TIMEOUT:-3600}
+run_limit=${INY_XRESET_TIMEOUT:-7200}
 mkdir -p "$work"
 
-for tool in iverilog vvp /usr/bin/time; do
+for tool in iverilog vvp timeout /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "xreset: $tool not found"; exit 1; }
 done
 netlist=$(scripts/gls_netlist.sh) || { echo "xreset: no netlist"; exit 1; }
@@ -28,21 +30,27 @@ done
 # Icarus reports the cells' conditional edge paths as unsupported. Those are timing only, and the
 # simulation runs without delays.
 start=$SECONDS
-if ! /usr/bin/time -f "%e s %M KiB" -o "$work/xreset_compile.time" \
-    iverilog -g2012 -s iny_xreset_tb -o "$work/xreset.vvp" \
-    "${cell_models[@]}" "$cells/empty.v" "${macro_models[@]}" dv/gls/iny_xreset_tb.sv "$netlist" \
-    > "$work/xreset_compile.log" 2>&1; then
+rm -f "$work/xreset.vvp"
+rc=0
+/usr/bin/time -f "%e s %M KiB" -o "$work/xreset_compile.time" \
+  timeout "$compile_limit" iverilog -g2012 -s iny_xreset_tb -o "$work/xreset.vvp" \
+  "${cell_models[@]}" "$cells/empty.v" "${macro_models[@]}" dv/gls/iny_xreset_tb.sv "$netlist" \
+  > "$work/xreset_compile.log" 2>&1 || rc=$?
+if [ "$rc" -ne 0 ] || [ ! -s "$work/xreset.vvp" ]; then
   grep -v 'sorry: ifnone with an edge-sensitive path' "$work/xreset_compile.log" | head -20
-  echo "xreset: compile failed, see $work/xreset_compile.log"
+  [ "$rc" -eq 124 ] && echo "xreset: compile timed out after ${compile_limit} s"
+  echo "xreset: compile failed (exit status $rc), see $work/xreset_compile.log"
   exit 1
 fi
 echo "xreset: compiled in $((SECONDS - start)) s ($(cat "$work/xreset_compile.time"))"
+grep -v 'sorry: ifnone with an edge-sensitive path' "$work/xreset_compile.log" | head -10 || true
 
 # RUN
 log=$work/xreset.log
 rc=0
-/usr/bin/time -f "%e s %M KiB" -o "$work/xreset.time" vvp -n "$work/xreset.vvp" > "$log" 2>&1 || rc=$?
+/usr/bin/time -f "%e s %M KiB" -o "$work/xreset.time" timeout "$run_limit" vvp -n "$work/xreset.vvp" > "$log" 2>&1 || rc=$?
 grep '^xreset: ' "$log" || true
+[ "$rc" -eq 124 ] && echo "xreset: simulation timed out after ${run_limit} s"
 if [ "$rc" -eq 0 ] && grep -q '^xreset: PASS$' "$log" && ! grep -q 'FAIL' "$log"; then
   echo "PASS xreset ($(cat "$work/xreset.time"))"
   exit 0
