@@ -43,6 +43,6 @@ if [ "$(stat -c %Y "$netlist")" != "$before" ] || [ ! -s "$source_file" ]; then
 else
   rm -f "$work/synth.time.new"
 fi
-cells=$(awk '/Number of cells:/ { print $NF; exit } /^ +[0-9]+ +[0-9.]* *cells$/ { print $1; exit }' "$reports/synth_stat.txt" 2>/dev/null || true)
+cells=$(awk '/Number of cells:/ { print $NF; exit } /^ +[0-9]+ +[-0-9.eE+]* *cells$/ { print $1; exit }' "$reports/synth_stat.txt" 2>/dev/null || true)
 echo "gls_netlist: RTL commit $(head -1 "$source_file"), ${cells:-unknown} cells, synthesis $(cat "$work/synth.time" 2>/dev/null || echo 'time unknown')" >&2
 echo "$netlist"
