@@ -31,9 +31,9 @@ done
 
 # HARNESS BUILD
 # The bound checkers name RTL modules, which the flat netlist does not contain, so they are left out.
-# Verilator holds about 22 KB per inlined ASAP7 cell, measured on unit netlists of 18,000 and 76,000 cells.
-# The build is refused when that and a 4 GB margin do not fit in free memory, because running out would
-# take other jobs down with it.
+# Verilator holds about 22 KB per ASAP7 cell (measured on unit netlists of 18,000 and 76,000 cells).
+# The build is refused unless that and a 4 GB margin fit in free memory, so that it never takes other
+# jobs down with it.
 cell_count=$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' "$netlist" || true)
 need_kib=$(( cell_count * 22 + 4 * 1024 * 1024 ))
 avail_kib=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
@@ -45,7 +45,8 @@ if [ "${INY_GLS_SKIP_MEM_CHECK:-0}" != 1 ] && [ "$avail_kib" -lt "$need_kib" ]; 
 fi
 
 # Each compile job of the netlist model takes a few GB, so the job count follows free memory. The model
-# is compiled at -O1, because -Os takes about four times as long on this much generated code.
+# is compiled at -O1 and its initial code at -O0, because the default -Os takes much longer on this much
+# generated code.
 jobs=${DV_JOBS:-$(scripts/jobs.sh 3072 4)}
 files=$work/iny_dcoh_gls.f
 {
