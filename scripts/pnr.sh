@@ -19,9 +19,38 @@ cores=${INY_PNR_CORES:-$(nproc)}
 mkdir -p "$work"
 
 for unit in $units; do
-  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/unit.mk" INY_UNIT="$unit" WORK_HOME="$work"
-        NUM_CORES="$cores")
   log=$work/$unit.flow.log
+  config=$work/config/$unit
+
+  # EARLIER ATTEMPT
+  # The flow skips steps whose results exist, so an earlier attempt of the unit is moved aside whole and kept.
+  if [ -e "$work/logs/asap7/$unit" ] || [ -e "$log" ]; then
+    attempt=1
+    while [ -e "$work/attempts/$unit.$attempt" ]; do attempt=$((attempt + 1)); done
+    keep=$work/attempts/$unit.$attempt
+    for area in logs reports results objects; do
+      if [ -e "$work/$area/asap7/$unit" ]; then
+        mkdir -p "$keep/$area/asap7"
+        mv "$work/$area/asap7/$unit" "$keep/$area/asap7/"
+      fi
+    done
+    for file in "$unit.flow.log" "$unit.sta.log" "$unit.seconds" "$unit.commit"; do
+      [ -e "$work/$file" ] && mv "$work/$file" "$keep/"
+    done
+    [ -e "$config" ] && mv "$config" "$keep/config"
+  fi
+
+  # CONFIG SNAPSHOT
+  # The flow's sub-makes read the config again at every step, so each layout runs on its own copy and an
+  # edit in syn/ never reaches a layout that is already running.
+  mkdir -p "$config"
+  cp syn/unit.mk syn/unit.sdc syn/canonicalize.tcl syn/asap7_macros.sv syn/unit_sta.tcl "$config/"
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config/unit.mk" REPO_DIR="$repo" INY_UNIT="$unit"
+        WORK_HOME="$work" NUM_CORES="$cores")
+
+  commit=$(git rev-parse --short HEAD)
+  [ -z "$(git status --porcelain -- rtl syn)" ] || commit="$commit+"
+  echo "$commit" > "$work/$unit.commit"
   start=$SECONDS
 
   # Units with wide ports need more die edge for their pins than their cells give, so the core margin
@@ -32,7 +61,7 @@ for unit in $units; do
       "$work/reports/asap7/$unit/base/synth_stat.txt" 30)
   fi
   if [ -n "$margin" ] && "${flow[@]}" CORE_MARGIN="$margin" finish >> "$log" 2>&1; then
-    "${flow[@]}" CORE_MARGIN="$margin" run RUN_SCRIPT="$repo/syn/unit_sta.tcl" RUN_LOG_NAME_STEM=unit_sta \
+    "${flow[@]}" CORE_MARGIN="$margin" run RUN_SCRIPT="$config/unit_sta.tcl" RUN_LOG_NAME_STEM=unit_sta \
       > "$work/$unit.sta.log" 2>&1
   else
     echo "pnr: $unit flow failed, see $log"

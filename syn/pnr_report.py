@@ -6,6 +6,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+HEADER = ["unit", "commit", "cells", "area um2", "macros", "WC setup ps", "WC hold ps", "BC setup ps",
+          "BC hold ps", "DRC", "unrouted", "minutes", "peak GB", "step", "result"]
 
 
 def metrics(log_dir, step):
@@ -41,41 +43,103 @@ def sta_results(sta_log):
     return found, unrouted
 
 
+# PROGRESS OF A RUN
+def step_logs(log_dir):
+    return sorted(p for p in log_dir.glob("[0-9]_*.log"))
+
+
+def stopped_step(log_dir):
+    """The step that was running when the flow ended, else the last finished one."""
+    logs = step_logs(log_dir)
+    running = [p for p in logs if p.name.endswith(".tmp.log")]
+    if running:
+        return running[0].name[:-len(".tmp.log")], True
+    if logs:
+        return logs[-1].stem, False
+    return "none", False
+
+
+def first_error(paths):
+    for path in paths:
+        if path.is_file():
+            for line in path.read_text(errors="replace").splitlines():
+                match = re.search(r"\[ERROR ([A-Z]+-\d+)\]\s*(.*)", line)
+                if match:
+                    return f"{match.group(1)} {match.group(2).strip()}"[:70]
+                if re.match(r"(ERROR|Error):", line):
+                    return line.strip()[:70]
+    return None
+
+
+def peak_gigabytes(log_dir):
+    peaks = []
+    for path in log_dir.glob("*.log"):
+        for match in re.finditer(r"Peak memory: (\d+)KB", path.read_text(errors="replace")):
+            peaks.append(int(match.group(1)))
+    return f"{max(peaks) / 1024 / 1024:.1f}" if peaks else "-"
+
+
+def last_stage_figures(log_dir):
+    """Cell count and WC slack estimates of the last step that wrote metrics."""
+    cells, setup, hold = "-", "-", "-"
+    for path in sorted(log_dir.glob("[0-9]_*.json")):
+        table = json.loads(path.read_text())
+        for key, value in table.items():
+            if key.endswith("__design__instance__count__stdcell"):
+                cells = str(value)
+            elif key.endswith("__timing__setup__ws") and isinstance(value, (int, float)):
+                setup = f"{value:.0f}*"
+            elif key.endswith("__timing__hold__ws") and isinstance(value, (int, float)):
+                hold = f"{value:.0f}*"
+    return cells, setup, hold
+
+
+def read_text(path):
+    return path.read_text().split()[0] if path.is_file() else "-"
+
+
+# ONE ROW PER UNIT
 def unit_row(work, unit):
     log_dir = work / "logs" / "asap7" / unit / "base"
-    final = metrics(log_dir, "6_report")
-    route = metrics(log_dir, "5_2_route")
-    cells = need(final, "finish__design__instance__count__stdcell", "6_report.json")
-    area = need(final, "finish__design__instance__area", "6_report.json")
-    macros = need(final, "finish__design__instance__count__macros", "6_report.json")
-    drc = need(route, "detailedroute__route__drc_errors", "5_2_route.json")
-    corner, unrouted = sta_results(log_dir / "unit_sta.log")
-    seconds = int((work / f"{unit}.seconds").read_text().split()[0])
+    if not log_dir.is_dir() and not (work / f"{unit}.flow.log").is_file():
+        return [unit] + ["-"] * (len(HEADER) - 3) + ["none", "FAIL (not run)"]
+    commit = read_text(work / f"{unit}.commit")
+    seconds = read_text(work / f"{unit}.seconds")
+    minutes = f"{int(seconds) / 60:.0f}" if seconds != "-" else "-"
+    peak = peak_gigabytes(log_dir) if log_dir.is_dir() else "-"
+    step, running = stopped_step(log_dir) if log_dir.is_dir() else ("none", False)
+    try:
+        final = metrics(log_dir, "6_report")
+        route = metrics(log_dir, "5_2_route")
+        cells = need(final, "finish__design__instance__count__stdcell", "6_report.json")
+        area = need(final, "finish__design__instance__area", "6_report.json")
+        macros = need(final, "finish__design__instance__count__macros", "6_report.json")
+        drc = need(route, "detailedroute__route__drc_errors", "5_2_route.json")
+        corner, unrouted = sta_results(log_dir / "unit_sta.log")
+    except (ValueError, OSError) as error:
+        cells, setup, hold = last_stage_figures(log_dir) if log_dir.is_dir() else ("-", "-", "-")
+        cause = first_error([log_dir / f"{step}.tmp.log", log_dir / f"{step}.log", work / f"{unit}.flow.log"])
+        if cause is None:
+            cause = "still running or stopped without an error" if running or seconds == "-" else str(error)
+        return [unit, commit, cells, "-", "-", setup, hold, "-", "-", "-", "-", minutes, peak, step,
+                f"FAIL ({cause})"]
     ok = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in corner.values())
-    return [unit, str(cells), f"{area:.0f}", str(macros),
+    return [unit, commit, str(cells), f"{area:.0f}", str(macros),
             f"{corner['WC'][0]:.0f}", f"{corner['WC'][1]:.0f}",
             f"{corner['BC'][0]:.0f}", f"{corner['BC'][1]:.0f}",
-            str(drc), str(unrouted), f"{seconds / 60:.0f}", "PASS" if ok else "FAIL"]
+            str(drc), str(unrouted), minutes, peak, "routed", "PASS" if ok else "FAIL"]
 
 
 def main():
     work = Path(sys.argv[1])
     units = sys.argv[2:]
-    header = ["unit", "cells", "area um2", "macros", "WC setup ps", "WC hold ps",
-              "BC setup ps", "BC hold ps", "DRC", "unrouted", "minutes", "result"]
-    rows = []
-    failed = 0
-    for unit in units:
-        try:
-            row = unit_row(work, unit)
-        except (ValueError, OSError) as error:
-            row = [unit] + ["-"] * (len(header) - 2) + [f"FAIL ({error})"]
-        if not row[-1].startswith("PASS"):
-            failed += 1
-        rows.append(row)
-    widths = [max(len(r[i]) for r in [header] + rows) for i in range(len(header))]
-    for row in [header] + rows:
+    rows = [unit_row(work, unit) for unit in units]
+    failed = sum(1 for row in rows if row[-1] != "PASS")
+    widths = [max(len(r[i]) for r in [HEADER] + rows) for i in range(len(HEADER))]
+    for row in [HEADER] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    if any(row[5].endswith("*") for row in rows):
+        print("* WC estimate of the last step that finished, before routing")
     print(f"pnr: {len(units) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -1,6 +1,6 @@
 # ASAP7 layout of one unit of the 256 KiB build with the stock OpenROAD flow. INY_UNIT names the module.
 export SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-export REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+export REPO_DIR ?= $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(INY_UNIT)

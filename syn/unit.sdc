@@ -21,8 +21,9 @@ set_input_delay -min $port_min_input_delay -clock clk $data_inputs
 set_output_delay -max $port_max_delay -clock clk [all_outputs]
 set_output_delay -min $port_min_output_delay -clock clk [all_outputs]
 
-# The reset comes from a synchronizer next to the block. Its network is unbuffered before
-# placement, so rst_n is not timed until clock tree synthesis builds it.
+# The reset comes from a synchronizer next to the block and is a false path through the whole flow, so
+# the resizer buffers its fanout for slew and capacitance only. Whether every flop of a unit leaves reset
+# in the same cycle is not checked by this layout.
 set_input_delay -max $port_max_delay -clock clk [get_ports rst_n]
 set_input_delay -min $port_min_input_delay -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
