@@ -68,12 +68,17 @@ def first_error(paths):
                     return f"{match.group(1)} {match.group(2).strip()}"[:70]
                 if re.match(r"(ERROR|Error):", line):
                     return line.strip()[:70]
+                match = re.match(r"Command terminated by signal (\d+)", line)
+                if match:
+                    return f"killed by signal {match.group(1)}"
     return None
 
 
-def peak_gigabytes(log_dir):
+def peak_gigabytes(log_dir, flow_log):
     peaks = []
-    for path in log_dir.glob("*.log"):
+    for path in list(log_dir.glob("*.log")) + [flow_log]:
+        if not path.is_file():
+            continue
         for match in re.finditer(r"Peak memory: (\d+)KB", path.read_text(errors="replace")):
             peaks.append(int(match.group(1)))
     return f"{max(peaks) / 1024 / 1024:.1f}" if peaks else "-"
@@ -106,7 +111,7 @@ def unit_row(work, unit):
     commit = read_text(work / f"{unit}.commit")
     seconds = read_text(work / f"{unit}.seconds")
     minutes = f"{int(seconds) / 60:.0f}" if seconds != "-" else "-"
-    peak = peak_gigabytes(log_dir) if log_dir.is_dir() else "-"
+    peak = peak_gigabytes(log_dir, work / f"{unit}.flow.log") if log_dir.is_dir() else "-"
     step, running = stopped_step(log_dir) if log_dir.is_dir() else ("none", False)
     try:
         final = metrics(log_dir, "6_report")
