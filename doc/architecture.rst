@@ -76,7 +76,9 @@ Units
    * - ``iny_axi_in``
      - One per port. Splits bursts into line operations, merges W beats and strobes per line in a 32-line write
        buffer, classifies each line (read, ownership, weak, strong, flush; full or partial), keeps a 128-line read
-       reorder buffer and returns R and B in order per ID.
+       reorder buffer and returns R and B in order per ID. The read side (``iny_axi_in_rd``), the write side
+       (``iny_axi_in_wr``) and the fence with the bank lane queues and weak token (``iny_axi_in_lanes``) are laid
+       out as separate units.
    * - ``iny_tag``
      - Four bank pipelines: arbitration, tag and state arrays, victim choice, replay buffer, and every coherence
        decision.
@@ -402,6 +404,23 @@ and leaves the tracker busy, and the TIMEOUT error is logged when that install i
 complete the tracker, and its normal install goes out with ``orphan`` set. An abort during recovery also frees an
 orphan, and answers the operation itself when the timeout install had not gone out yet.
 
+Each bank sends its timeout installs lowest index first, in parallel with the other banks:
+
+- A tracker that times out is marked due. A bank loads all its due trackers into a batch, and only once its own
+  batch is empty, so a later tick never overtakes an earlier one in the bank.
+- The head of the batch is the lowest tracker, kept in a register so that the search over the batch stays off the
+  path from the pick to S0.
+- While both are ready, the head and a normal install (a fill with its GO and data) alternate. A fill therefore
+  waits for at most one timeout install ahead of it, and a ready head for at most one fill.
+- The head is picked only while the error slot is empty and no install is filling it. A timeout install then
+  never holds the read stage while its TIMEOUT waits for the error lane, and fills go past it in the meantime.
+
+The four error slots share one lane into the error log (``iny_err_merge``). Events leave in the order they reached
+the slots, and of events that arrived in the same cycle the lowest bank goes first, so no event waits more than
+three cycles. With no other operation waiting in the banks, the first timeout install of a tick enters every bank
+that has one in the same cycle, three cycles after the tick. The lowest of those banks logs first, and its head has
+the lowest CQID of the tick. The later events of the tick are interleaved over the banks.
+
 Write trackers
 --------------
 
@@ -520,7 +539,7 @@ data, and still issues its request once a CQID is free. This covers the case of 
 writes: all 64 CQIDs are held by orphans, the spare trackers still take dirty victims, and reads of those lines fail
 after one timeout instead of parking for ever.
 
-``iny_wb`` only connects five modules, each laid out as a unit of its own:
+``iny_wb`` only connects six modules, each laid out as a unit of its own:
 
 .. list-table::
    :header-rows: 1
@@ -532,8 +551,10 @@ after one timeout instead of parking for ever.
        abort
    * - ``iny_wb_entry``
      - tracker state flags and fields, host answer decode, snoop actions and ages
+   * - ``iny_wb_lines``
+     - the line of every tracker, written at allocation, and the five registered line reads by index
    * - ``iny_wb_cam``
-     - the line of every tracker, the lookup CAM of the four banks and the line reads by index
+     - the lookup CAM of the four banks against the lines of the busy trackers
    * - ``iny_wb_issue``
      - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
    * - ``iny_wb_retire``
@@ -549,6 +570,11 @@ after the arbiter. A pull held back that way has already read the buffer row and
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
 answer decode reads. Lane 0 of the retire stage serves the even trackers and lane 1 the odd ones. The bound CQID
 has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read in the retirement cycle.
+
+``iny_wb_lines`` passes all 80 lines to ``iny_wb_cam`` straight from the flops as one packed port
+(``wr_trk_lines_t``), which gives each of the two units about 4,000 pins. The die of ``iny_wb_cam`` is therefore
+sized by its pins rather than its cells. The five line reads are AND-OR trees under a decoded index. An indexed
+select of the flat array maps the unit to about 55,000 ASAP7 cells instead of about 37,000.
 
 GO_WritePull_Drop is an answer of CleanEvict alone. On any other write tracker the decode logs it as ILLEGAL_DROP
 with the tracker's line and changes nothing, and the tracker completes on a later legal answer or times out.
@@ -660,9 +686,10 @@ deeper. A pick that is not taken is held, so the offer stays stable, and an olde
 goes out next. Only a missing D2H Rsp credit or ready holds an offer.
 
 A snoop that parks on a fill waits for its install. Each bank installs one fill at a time, picked round robin among
-the fills with their GO and data, and S0 takes an install after at most four snoops. Under a burst of fills and
-snoops in one bank the last install can come 40 cycles or more after its GO, which is longer than the window the
-interface specification gives. That window assumes an oldest-first install pick.
+the fills with their GO and data, and alternating with the timeout installs while those are due. S0
+takes an install after at most four snoops. Under a burst of fills and snoops in one bank the last install can come
+40 cycles or more after its GO, which is longer than the window the interface specification gives. That window
+assumes an oldest-first install pick.
 
 A snoop decision in S3 and the issue of an evict request, or its pull commit, never fall in one cycle for the same
 write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.
@@ -730,6 +757,12 @@ complete. When every read, write and CLFlush tracker is idle, each bank sweeps i
 that evict at most one valid line each, and repeats whole passes until a pass finds nothing left. A full set takes 17
 passes. When the evicts have retired, CacheFlushed goes out on the maintenance request lane, and its GO-I ends the
 flush.
+
+CLFlush trackers that time out log TIMEOUT one per cycle, lowest index first, on the lane they share with
+retirement, which goes first. The TIMEOUT of CacheFlushed is held in a register until no CLFlush tracker has a
+timeout left to log, so it comes after theirs and the source passes one event a cycle. CacheFlushed is sent only
+while no CLFlush tracker is busy, and the flush keeps new ones out until it ends, so in practice the two never time
+out on one tick.
 
 Memories
 --------

@@ -33,6 +33,7 @@ rtl/core/iny_axi_burst_lines.sv
 rtl/core/iny_axi_in.sv
 rtl/core/iny_axi_in_rd.sv
 rtl/core/iny_axi_in_wr.sv
+rtl/core/iny_axi_in_lanes.sv
 rtl/core/iny_d2h_arb.sv
 rtl/core/iny_data.sv
 rtl/core/iny_data_bank.sv
@@ -62,6 +63,7 @@ rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
 rtl/core/iny_wb_alloc.sv
 rtl/core/iny_wb_entry.sv
+rtl/core/iny_wb_lines.sv
 rtl/core/iny_wb_cam.sv
 rtl/core/iny_wb.sv
 rtl/core/iny_wb_issue.sv
