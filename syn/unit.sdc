@@ -9,8 +9,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 # the cycle, and a shallow path straight from an input to an output (valid to ready, for example) still has
 # 40%. The paths between units are timed whole in the flat run of make synth, which decides them.
 # The minimum input delay is 10% of the period, because the neighbour's registers sit behind a clock tree like this
-# unit's (about 150 ps of insertion delay here), so its data leaves at least that plus a clock-to-output after the
-# ideal edge. With only a clock-to-output, every port-to-register path needs the hold buffers of a whole tree.
+# unit's, so its data leaves at least that plus a clock-to-output after the ideal edge. With only a clock-to-output,
+# every port-to-register path needs the hold buffers of a whole tree. Note that the figure is fixed while the tree is
+# not: a unit of 30,000 cells has about 210 ps of insertion delay at BC and 330 to 360 ps at WC, so each of its
+# inputs that reaches a register without logic still needs about 140 ps of hold buffers at WC.
 # The minimum output delay is the receiver's hold time.
 set port_max_delay [expr {0.30 * $clk_period}]
 set port_min_input_delay [expr {0.10 * $clk_period}]
