@@ -101,6 +101,7 @@ specification, and a snoop over it fails the test.
 | Same, worst hold slack before clock tree synthesis | `make synth` | -65 ps | |
 | Named paths of `make synth`: snoop response pick / S2 compare with S3 forwarding / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` | +1,109 / -132 / +1,325 / +364 / +1,227 / +1,656 ps | 0 ps |
 | Unit layout, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` | 6,452 cells, +299 / +54, +617 / +2 ps, 0 DRC, 0 unrouted, 47 minutes | PASS |
+| Same | `make pnr`, `iny_wb_alloc` | 5,148 cells, +372 / +51, +654 / +1 ps, 0 DRC, 0 unrouted, 61 minutes, 3.2 GB | PASS |
 | Same | `make pnr`, `iny_ord` (RTL unchanged since its run) | 19,184 cells, +764 / +47, +835 / +1 ps, 0 DRC, 0 unrouted | PASS |
 | 256 KiB netlist started from X: every control output known after reset (34 watched) | `make xreset` (netlist of the RTL before the registered retire pick, 956,180 cells) | PASS, Icarus compile 172 s and 9.8 GB, run 531 s | PASS |
 | Line and branch coverage, cover points | `make coverage` | 99.2% (1,641 of 1,654), 99.1% (1,258 of 1,270), 63 cover points | 90%, all hit |
@@ -118,7 +119,8 @@ specification, and a snoop over it fails the test.
 | Snoop latency in `go_snoop_r3_2`: 75 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -794 ps worst setup slack and -169.6 ns in all on the full build (the previous release, with the write-tracker grant, gave -1,107 ps and -758.7 ns). Every path over -400 ps starts at the write-tracker retire stage and runs through the retire pick into the retiring vector, which each bank's S2 and S3 read live to drop a tracker that retires in flight (design review R2), then into the S3 victim choice and evict line: about 1.3 ns in `iny_wb` and 1.8 ns in the bank. The S2 compare with S3 forwarding fails by 132 ps on the same start point. The next change registers the retire pick, so that the banks read the retiring vector from flops and a retirement takes effect one cycle after its pick. The run was on the RTL before the complete-burst R start, which changes only `iny_axi_in_rd`. |
-| `make pnr` | `iny_ord` (previous release's RTL, unchanged) and `iny_d2h_arb` are routed and pass at both corners. `iny_data_bank` stopped in clock tree synthesis at its buffer limit (RSZ-0060) and `iny_mshr_bank` in detailed placement (DPL-0036), each on its first run of this release. The other 13 units had no run on this release. The write-tracker lines and their CAM are two units, `iny_wb_lines` (37,453 cells by `scripts/unit_cells.sh --mapped`) and `iny_wb_cam` (22,220), both below the 50,000 per layout unit, and neither has been laid out. The AXI port, 50,815 cells as one unit, is laid out as `iny_axi_in_rd` (31,994), `iny_axi_in_wr` (10,193) and `iny_axi_in_lanes` (8,601), none of which has been laid out yet. |
+| `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since) and `iny_wb_alloc`. `iny_h2d_in` and `iny_maint` were killed for memory in detailed routing (11.4 GB and 5.6 GB peaks) while a synthesis mapped beside them, which counts as no attempt. After global routing `iny_maint` was estimated at -57 ps WC setup on the APB read data. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried (macro cluster size and diameter, buffer distance, macro boundary weight) fixed it, so the second attempt was not run. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt and has not run on its changed RTL. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_entry`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd`, `iny_axi_in_wr` and `iny_axi_in_lanes` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
+| Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls` | The Verilator model of the 256 KiB netlist (955,934 cells) needs about 22 KB per cell, about 21 GB before its C++ is compiled, and this 24 GB machine does not have it, so `make gls` refuses the build and fails without running `rw_one_line_1`. It needs a machine with at least 32 GB. The RTL with the `dv/gls` macro models passes `rw_one_line_1`, which checks the models but is no gate-level result. The gate-level harness runs without the bound checkers. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. |
 | Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). No test measures either, and the harness still allows `10 + 5r` for the snoop figures, which is stricter. |
