@@ -108,7 +108,7 @@ specification, and a snoop over it fails the test.
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 33 of 33 killed, none waived | |
 | Murphi models | `make rumur` | clean: 1,302,399 states (protocol), 1,214,312 (pipeline), 53,833 (liveness), every fix-off copy fails | |
-| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 29.5 minutes, 3,439 CPU-seconds, every step run (on the commit before the coverage exclusion and cover-point name were fixed, so coverage failed there) | 60 minutes, PASS |
+| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 37.4 minutes, 4,394 CPU-seconds (lint, test and elab 2,612, coverage 5, proofs beside them 871, mutant rows beside them 905), 315 passed, 0 failed | 60 minutes, PASS |
 | CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 15.0 minutes, 4,994 CPU-seconds (lint, test and elab 3,027, coverage 6, proofs beside them 942, mutant rows beside them 1,016), 315 passed, 0 failed | 30 minutes, PASS |
 
 ## Known issues
