@@ -12,6 +12,10 @@ const
   FIX_R4_CYCLE: true;     -- snoop S3 blocks issue and pull commit of its tracker
   FIX_R14: true;          -- read-tracker retire and replay-entry free forwarded
   FIX_R15: true;          -- S3 writes held one cycle for the op read on their edge
+  FIX_S2_ISSUE: true;     -- evict issue in the S2 cycle corrects the flags S2 read
+  FIX_S2_LEFT: true;      -- data taken by the older snoop forwarded to the flags S2 read
+  FIX_S2_GO: true;        -- GO applied in the S2 cycle corrects the flags S2 read
+  EXACT: true;            -- S3 checks the corrected flags against the trackers
   LIVE: false;            -- check the liveness property (run on two lines)
 
 type
@@ -41,6 +45,10 @@ type
     mw: boolean;          -- write tracker hit in S1
     mr: boolean;          -- read tracker hit in S1
     drop: boolean;        -- hit write tracker retired in flight
+    issued: boolean;      -- write tracker flags read in S2, S3 only
+    left: boolean;
+    rbusy: boolean;       -- read tracker flags read in S2, S3 only
+    rgo: boolean;
     pk: boolean;          -- older parked op of the line, found in S1
     pke: RbIdx;
   end;
@@ -98,6 +106,9 @@ var
   ap: array[ApIdx] of ApEntry;
   apn: 0..NAP;
   rspin: boolean;         -- an H2D Rsp was accepted this cycle
+  issuereg: boolean;      -- the evict was issued last cycle
+  goreg: boolean;         -- the GO was applied last cycle
+  pullowed: boolean;      -- the host holds the issued evict and owes its GO_WritePull
   owed: array[Line] of boolean;
 
 -- HELPERS
@@ -300,6 +311,9 @@ startstate
   undefine ap;
   apn := 0;
   rspin := false;
+  issuereg := false;
+  goreg := false;
+  pullowed := false;
 end;
 
 -- HOST AND LINK INPUTS, BETWEEN CLOCK EDGES
@@ -333,8 +347,9 @@ ruleset g: St do
 end;
 
 rule "GO_WritePull accepted"
-  wt.busy & wt.issued & !PullPending() & apn < NAP & !SnoopOn(wt.l) & !rspin
+  pullowed & apn < NAP & !SnoopOn(wt.l) & !rspin
 ==>
+  pullowed := false;
   rspin := true;
   ap[apn].pull := true;
   undefine ap[apn].go;
@@ -359,6 +374,8 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     oheld: boolean;
     wret: boolean;           -- write tracker retires this cycle
     wiss: boolean;           -- evict issued this cycle
+    goapplied: boolean;      -- GO applied this cycle
+    snpleft: boolean;        -- snoop in S3 took the data of the write tracker
     cancel: boolean;
     s3w: boolean;            -- snoop in S3 matches the write tracker
     pick: 0..4;              -- 0 none, 1 snoop, 2 install, 3 replay, 4 new op
@@ -382,10 +399,39 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     o3 := s3;
     ort := rt; owt := wt; oheld := held;
     wret := false; wiss := false; cancel := false;
+    goapplied := false; snpleft := false;
     wrote := false; rtnew := false; rtold := false; wtnew := false;
     parkl := false; freed := false;
     undefine parke; undefine freee;
     s3w := !isundefined(o3.kind) & o3.kind = SNP & o3.mw;
+
+    -- S2 FLAG READ
+    -- Read by the match registered at the start of S2, before this cycle's S3 forwards.
+    if !isundefined(s2.kind) then
+      if s2.mw & owt.busy then
+        s2.issued := owt.issued;
+        s2.left := owt.left;
+      endif;
+      if s2.mr then
+        s2.rbusy := ort.busy;
+        s2.rgo := ort.busy & !isundefined(ort.go);
+      endif;
+    endif;
+
+    -- S3 FLAG CORRECTION
+    -- Changes made on the edge between S2 and S3 come as registered indexes.
+    if !isundefined(o3.kind) then
+      if o3.mw & !o3.drop & FIX_S2_ISSUE & issuereg then o3.issued := true; endif;
+      if o3.mr & FIX_S2_GO & goreg then o3.rgo := true; endif;
+      if EXACT & o3.mw & !o3.drop then
+        assert owt.busy & owt.l = o3.l & o3.issued = owt.issued & o3.left = owt.left
+          "corrected write flags differ from the tracker";
+      endif;
+      if EXACT & o3.mr then
+        assert o3.rbusy = ort.busy & (ort.busy -> ort.l = o3.l & o3.rgo = !isundefined(ort.go))
+          "corrected read flags differ from the tracker";
+      endif;
+    endif;
 
     -- S0 ARBITRATION, FROM REGISTERED STATE
     -- Snoops go ahead of installs, except the install of the snoop's own line.
@@ -451,6 +497,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
         endif;
       else
         rt.go := ap[apc].go;
+        goapplied := true;
         if snp.state != SFREE & snp.l = rt.l then snp.mustsee := false; endif;
         PopAp(apc);
       endif;
@@ -461,6 +508,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
       assert !owt.left "evict issued for a line already given up";
       wt.issued := true;
       wiss := true;
+      pullowed := true;
     endif;
 
     -- wake reads the registered replay buffer, so not an entry parked in this cycle
@@ -587,19 +635,20 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
           snp.state := SWAIT;
         elsif o3.mw then
           assert owt.busy & owt.l = o3.l "snoop uses a retired or reused tracker";
-          if FIX_R4 & !owt.issued then
+          if FIX_R4 & !o3.issued then
             -- cancel: data leaves with RspIFwdM, no Evict
             assert owed[o3.l] "dirty data sent twice";
             owed[o3.l] := false;
             cancel := true;
             assert !wiss "evict issued and cancelled in one cycle";
-          elsif !owt.left then
+          elsif !o3.left then
             assert owed[o3.l] "dirty data sent twice";
             owed[o3.l] := false;
             wt.left := true;
+            snpleft := true;
           endif;
           snp.state := SFREE;
-        elsif o3.mr & (!ort.busy | !isundefined(ort.go)) then
+        elsif o3.mr & (!o3.rbusy | o3.rgo) then
           assert ort.busy "snoop parked on a free read tracker";
           snp.state := SPARK;
         else
@@ -646,16 +695,32 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     -- Ops in S1 and S2 looked their trackers up before this decision. The op in S0 looks them up next cycle.
     if !isundefined(o3.kind) then
       if rtnew then
-        if !isundefined(s2.kind) & s2.l = rt.l then s2.mr := true; endif;
+        if !isundefined(s2.kind) & s2.l = rt.l then
+          s2.mr := true;
+          s2.rbusy := true;
+          s2.rgo := false;
+        endif;
         if !isundefined(s1.kind) & s1.l = rt.l then s1.mr := true; endif;
       endif;
       if rtold & FIX_R14 then
-        if !isundefined(s2.kind) & s2.l = o3.l then s2.mr := false; endif;
+        if !isundefined(s2.kind) & s2.l = o3.l then
+          s2.mr := false;
+          undefine s2.rbusy;
+          undefine s2.rgo;
+        endif;
         if !isundefined(s1.kind) & s1.l = o3.l then s1.mr := false; endif;
       endif;
       if wtnew then
-        if !isundefined(s2.kind) & s2.l = wt.l then s2.mw := true; s2.drop := false; endif;
+        if !isundefined(s2.kind) & s2.l = wt.l then
+          s2.mw := true;
+          s2.drop := false;
+          s2.issued := false;
+          s2.left := false;
+        endif;
         if !isundefined(s1.kind) & s1.l = wt.l then s1.mw := true; s1.drop := false; endif;
+      endif;
+      if snpleft & FIX_S2_LEFT then
+        if !isundefined(s2.kind) & s2.mw then s2.left := true; endif;
       endif;
       if parkl then
         if NewAxi(s2) & s2.l = o3.l then s2.pk := true; s2.pke := parke; endif;
@@ -678,6 +743,10 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     undefine s0;
     if pick != 0 then S1Read(s1); endif;
 
+    -- CHANGE INDEXES
+    issuereg := wiss;
+    goreg := goapplied;
+
     -- RSP AGE
     rspin := false;
     if FIX_R3 then
@@ -699,6 +768,9 @@ invariant "parked on a busy tracker or entry"
 
 invariant "held tracker is free"
   held -> !wt.busy;
+
+invariant "issued evict keeps its tracker"
+  pullowed -> (wt.busy & wt.issued);
 
 invariant "dirty data not lost"
   forall l: Line do
