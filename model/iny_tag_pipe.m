@@ -4,6 +4,7 @@
 const
   NRB: 2;                 -- replay buffer entries
   NAP: 1;                 -- H2D Rsp accepted, not yet applied
+  NSNP: 1;                -- snoop trackers
   LAPPLY: 1;              -- cycles from H2D Rsp accept to apply
   FIX_R1: true;           -- replay admission counts AXI ops in S1..S3
   FIX_R2: true;           -- retired write trackers dropped from carried CAM hits
@@ -29,6 +30,7 @@ type
   SnpSt: enum {SFREE, SWAIT, SPIPE, SPARK};
   RbIdx: 0..NRB-1;
   ApIdx: 0..NAP-1;
+  SnpIdx: 0..NSNP-1;
 
   WayRec: record
     tag: Line;            -- undefined while the way is I
@@ -40,6 +42,7 @@ type
     kind: Kind;
     l: Line;
     rbe: RbIdx;           -- replay entry held
+    sn: SnpIdx;           -- snoop tracker, SNP only
     row: Row;             -- set row read in S0, then forwarded
     plru: Way;
     mw: boolean;          -- write tracker hit in S1
@@ -88,7 +91,7 @@ type
     pull: boolean;        -- GO_WritePull, else GO
     go: St;
     age: 0..LAPPLY;
-    older: boolean;       -- accepted no later than the snoop
+    older: array[SnpIdx] of boolean;  -- accepted no later than the snoop
   end;
 
 var
@@ -102,7 +105,7 @@ var
   rt: ReadTrk;
   wt: WriteTrk;
   held: boolean;          -- victim register holds the write tracker
-  snp: Snoop;
+  snp: array[SnpIdx] of Snoop;
   ap: array[ApIdx] of ApEntry;
   apn: 0..NAP;
   rspin: boolean;         -- an H2D Rsp was accepted this cycle
@@ -176,10 +179,10 @@ begin
   return n;
 end;
 
-function OlderRsp(): boolean;
+function OlderRsp(k: SnpIdx): boolean;
 begin
   for i: ApIdx do
-    if i < apn & ap[i].older then return true; endif;
+    if i < apn & ap[i].older[k] then return true; endif;
   endfor;
   return false;
 end;
@@ -213,7 +216,18 @@ end;
 
 function SnoopOn(l: Line): boolean;
 begin
-  return snp.state != SFREE & snp.l = l;
+  return exists k: SnpIdx do snp[k].state != SFREE & snp[k].l = l end;
+end;
+
+-- new snoops take the lowest free tracker
+function FreeSnoop(): SnpIdx;
+var k: SnpIdx;
+begin
+  k := NSNP - 1;
+  for i: SnpIdx do
+    if snp[NSNP - 1 - i].state = SFREE then k := NSNP - 1 - i; endif;
+  endfor;
+  return k;
 end;
 
 function HasParked(l: Line): boolean;
@@ -306,8 +320,10 @@ startstate
   undefine wt;
   wt.busy := false;
   held := false;
-  undefine snp;
-  snp.state := SFREE;
+  for k: SnpIdx do
+    undefine snp[k];
+    snp[k].state := SFREE;
+  endfor;
   undefine ap;
   apn := 0;
   rspin := false;
@@ -320,13 +336,16 @@ end;
 
 ruleset l: Line do
   rule "snoop accepted"
-    snp.state = SFREE & !(PullPending() & wt.busy & wt.l = l)
+    (exists k: SnpIdx do snp[k].state = SFREE end) & !(PullPending() & wt.busy & wt.l = l)
   ==>
-    snp.state := SWAIT;
-    snp.l := l;
-    snp.mustsee := GoKeepPending() & rt.l = l;
+  var k: SnpIdx;
+  begin
+    k := FreeSnoop();
+    snp[k].state := SWAIT;
+    snp[k].l := l;
+    snp[k].mustsee := GoKeepPending() & rt.l = l;
     for i: ApIdx do
-      if i < apn then ap[i].older := true; endif;
+      if i < apn then ap[i].older[k] := true; endif;
     endfor;
   end;
 end;
@@ -341,7 +360,7 @@ ruleset g: St do
     ap[apn].pull := false;
     ap[apn].go := g;
     ap[apn].age := 0;
-    ap[apn].older := false;
+    for k: SnpIdx do ap[apn].older[k] := false; endfor;
     apn := apn + 1;
   end;
 end;
@@ -354,7 +373,7 @@ rule "GO_WritePull accepted"
   ap[apn].pull := true;
   undefine ap[apn].go;
   ap[apn].age := 0;
-  ap[apn].older := false;
+  for k: SnpIdx do ap[apn].older[k] := false; endfor;
   apn := apn + 1;
 end;
 
@@ -380,7 +399,7 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     s3w: boolean;            -- snoop in S3 matches the write tracker
     pick: 0..4;              -- 0 none, 1 snoop, 2 install, 3 replay, 4 new op
     rbi: RbIdx;
-    ok: boolean;
+    sk: SnpIdx;              -- snoop picked
     gsel: St;
     found: St;
     hw: Way;
@@ -405,44 +424,22 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     undefine parke; undefine freee;
     s3w := !isundefined(o3.kind) & o3.kind = SNP & o3.mw;
 
-    -- S2 FLAG READ
-    -- Read by the match registered at the start of S2, before this cycle's S3 forwards.
-    if !isundefined(s2.kind) then
-      if s2.mw & owt.busy then
-        s2.issued := owt.issued;
-        s2.left := owt.left;
-      endif;
-      if s2.mr then
-        s2.rbusy := ort.busy;
-        s2.rgo := ort.busy & !isundefined(ort.go);
-      endif;
-    endif;
-
-    -- S3 FLAG CORRECTION
-    -- Changes made on the edge between S2 and S3 come as registered indexes.
-    if !isundefined(o3.kind) then
-      if o3.mw & !o3.drop & FIX_S2_ISSUE & issuereg then o3.issued := true; endif;
-      if o3.mr & FIX_S2_GO & goreg then o3.rgo := true; endif;
-      if EXACT & o3.mw & !o3.drop then
-        assert owt.busy & owt.l = o3.l & o3.issued = owt.issued & o3.left = owt.left
-          "corrected write flags differ from the tracker";
-      endif;
-      if EXACT & o3.mr then
-        assert o3.rbusy = ort.busy & (ort.busy -> ort.l = o3.l & o3.rgo = !isundefined(ort.go))
-          "corrected read flags differ from the tracker";
-      endif;
-    endif;
-
     -- S0 ARBITRATION, FROM REGISTERED STATE
     -- Snoops go ahead of installs, except the install of the snoop's own line.
     pick := 0;
     undefine rbi;
-    ok := snp.state = SWAIT & !(FIX_R3 & OlderRsp()) & !(InstallReady() & ort.l = snp.l);
-    if ok then
-      pick := 1;
-    elsif InstallReady() then
+    undefine sk;
+    for k: SnpIdx do
+      if pick = 0 & snp[k].state = SWAIT then
+        if !(FIX_R3 & OlderRsp(k)) & !(InstallReady() & ort.l = snp[k].l) then
+          pick := 1;
+          sk := k;
+        endif;
+      endif;
+    endfor;
+    if pick = 0 & InstallReady() then
       pick := 2;
-    else
+    elsif pick = 0 then
       for i: RbIdx do
         if pick = 0 & rb[i].valid then
           if rb[i].wait = WNONE & !rb[i].inflight then
@@ -463,8 +460,9 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     switch pick
     case 1:
       s0.kind := SNP;
-      s0.l := snp.l;
-      snp.state := SPIPE;
+      s0.l := snp[sk].l;
+      s0.sn := sk;
+      snp[sk].state := SPIPE;
     case 2:
       s0.kind := INS;
       s0.l := ort.l;
@@ -498,7 +496,9 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
       else
         rt.go := ap[apc].go;
         goapplied := true;
-        if snp.state != SFREE & snp.l = rt.l then snp.mustsee := false; endif;
+        for k: SnpIdx do
+          if snp[k].state != SFREE & snp[k].l = rt.l then snp[k].mustsee := false; endif;
+        endfor;
         PopAp(apc);
       endif;
     endif;
@@ -514,6 +514,34 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     -- wake reads the registered replay buffer, so not an entry parked in this cycle
     if wret then Wake(WW); endif;
     if oheld then Wake(WVR); endif;
+
+    -- S2 FLAG READ
+    -- Read by the match registered at the start of S2, before this cycle's S3 forwards.
+    if !isundefined(s2.kind) then
+      if s2.mw & owt.busy then
+        s2.issued := owt.issued;
+        s2.left := owt.left;
+      endif;
+      if s2.mr then
+        s2.rbusy := ort.busy;
+        s2.rgo := ort.busy & !isundefined(ort.go);
+      endif;
+    endif;
+
+    -- S3 FLAG CORRECTION
+    -- Changes made on the edge between S2 and S3 come as registered indexes.
+    if !isundefined(o3.kind) then
+      if o3.mw & !o3.drop & FIX_S2_ISSUE & issuereg then o3.issued := true; endif;
+      if o3.mr & FIX_S2_GO & goreg then o3.rgo := true; endif;
+      if EXACT & o3.mw & !o3.drop then
+        assert owt.busy & owt.l = o3.l & o3.issued = owt.issued & o3.left = owt.left
+          "corrected write flags differ from the tracker";
+      endif;
+      if EXACT & o3.mr then
+        assert o3.rbusy = ort.busy & (ort.busy -> ort.l = o3.l & o3.rgo = !isundefined(ort.go))
+          "corrected read flags differ from the tracker";
+      endif;
+    endif;
 
     -- S3 DECISION
     if !isundefined(o3.kind) then
@@ -629,10 +657,12 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
         rt.busy := false;
         rtold := true;
         Wake(WRT);
-        if snp.state = SPARK then snp.state := SWAIT; endif;
+        for k: SnpIdx do
+          if snp[k].state = SPARK then snp[k].state := SWAIT; endif;
+        endfor;
       case SNP:
         if FIX_R2 & o3.mw & (o3.drop | wret) then
-          snp.state := SWAIT;
+          snp[o3.sn].state := SWAIT;
         elsif o3.mw then
           assert owt.busy & owt.l = o3.l "snoop uses a retired or reused tracker";
           if FIX_R4 & !o3.issued then
@@ -647,12 +677,12 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
             wt.left := true;
             snpleft := true;
           endif;
-          snp.state := SFREE;
+          snp[o3.sn].state := SFREE;
         elsif o3.mr & (!o3.rbusy | o3.rgo) then
           assert ort.busy "snoop parked on a free read tracker";
-          snp.state := SPARK;
+          snp[o3.sn].state := SPARK;
         else
-          assert !snp.mustsee "snoop passed a GO sent before it";
+          assert !snp[o3.sn].mustsee "snoop passed a GO sent before it";
           if found = M then
             assert owed[o3.l] "dirty data sent twice";
             owed[o3.l] := false;
@@ -663,9 +693,9 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
             ways[hw].st := I;
             wrote := true;
           endif;
-          snp.state := SFREE;
+          snp[o3.sn].state := SFREE;
         endif;
-        if snp.state = SFREE then undefine snp; snp.state := SFREE; endif;
+        if snp[o3.sn].state = SFREE then undefine snp[o3.sn]; snp[o3.sn].state := SFREE; endif;
       endswitch;
     endif;
 
@@ -764,7 +794,7 @@ invariant "parked on a busy tracker or entry"
      rb[i].valid -> ((rb[i].wait = WRT -> rt.busy) & (rb[i].wait = WW -> wt.busy)
                      & (rb[i].wait = WENT -> rb[rb[i].went].valid))
    end)
-  & (snp.state = SPARK -> rt.busy);
+  & (forall k: SnpIdx do snp[k].state = SPARK -> rt.busy end);
 
 invariant "held tracker is free"
   held -> !wt.busy;
@@ -790,4 +820,4 @@ invariant "one way per line"
 liveness "quiescent"
   !LIVE | isundefined(s1.kind) & isundefined(s2.kind) & isundefined(s3.kind)
   & (forall i: RbIdx do !rb[i].valid end)
-  & !rt.busy & !wt.busy & snp.state = SFREE & apn = 0;
+  & !rt.busy & !wt.busy & (forall k: SnpIdx do snp[k].state = SFREE end) & apn = 0;
