@@ -862,16 +862,35 @@ counterexample, so a model that can no longer fail is caught. It stays outside C
    * - ``model/iny_tag_pipe.m``
      - one bank cycle by cycle: S0 arbitration with snoop priority, S1 to S3 with the array read on the S0 edge and
        same-set forwarding, read and write trackers, the victim register, the replay buffer with its line chain,
-       the tracker flags and the H2D Rsp apply bound
-     - 1,214,312 states, 61 s (three lines), and 53,833 states, 4 s with the liveness pass (two lines)
+       the tracker flags read in S2 and corrected in S3, and the H2D Rsp apply bound
+     - 1,539,223 states, 139 s (three lines), and 54,553 states, 11 s with the liveness pass (two lines), both
+       measured while a synthesis ran beside them, where the model before the S2 read took 123 s
 
 Both models also prove that from every state a state with no work in flight can be reached. The pipeline model
 does so on two lines only, because the liveness pass does not finish in the time limit on three. With one fix
 removed each finds its counterexample: the port rule (two writers after a GO-E overtaken by a snoop), R1 (replay
 overflow), R2 (an operation parked on a free tracker), R3 (a snoop passing a GO sent before it), R4 (an evict issued
 for a line already given up), the rule that a snoop decision and the issue of its tracker never share a cycle, R14
-(a snoop or read parked on a tracker or replay entry released by the operation ahead of it) and R15 (an operation
-deciding on a row it read on the edge of an S3 write).
+(a snoop or read parked on a tracker or replay entry released by the operation ahead of it), R15 (an operation
+deciding on a row it read on the edge of an S3 write), the issue correction (a snoop that read its flags in the
+cycle its evict was issued cancels that evict, and the host then holds a DirtyEvict whose tracker has retired), the
+data-left forward (two snoops of one line one cycle apart both send the dirty data) and the GO correction.
+
+The pipeline model reads the flags of the matched trackers in S2 by the match registered at the start of S2: issued
+and data-left of the write tracker, busy and GO received of the read tracker. A change made on the edge between S2
+and S3 reaches S3 in one of three ways:
+
+- The evict issue and the GO apply come as registered change indexes, which S3 compares with its own match.
+- Allocations, cancels, install retirements and the data a snoop takes come from the bank's own S3 as forwards into
+  the stored flags of the operation in S2.
+- Retirements, the pull commit among them, drop the match as before.
+
+S3 asserts that every corrected flag equals the flag of the tracker whenever it holds a match, which is the check
+the bound checker makes in simulation. Because the clean run passes it, every decision is the one that a live read
+in S3 gives. The copies with a fix removed run without the check and must each show a fault of the design, except
+the GO copy, which keeps the check and is found only by it. The data-left copy runs with two snoop trackers, because
+a second snoop of the line must be in S2 while the first takes the data. A clean run with two snoop trackers did not
+finish in 10 minutes (5.6 million states and still growing) and is not part of ``make rumur``.
 
 What the models leave out:
 
@@ -887,6 +906,12 @@ What the models leave out:
   write tracker only from a victim register that is refilled in the cycle after the tracker is free. The write
   register, the claims of uncached writes and their returns, weak slots, the link abort that drops held entries
   and the refill choice between banks are not modelled.
+- Of the S2 read the pipeline model holds only the flags listed above. The pull commit retires its write tracker on
+  the same edge, so there is no pull-committed flag or index, and the retire pick is the same-cycle retirement. The
+  evict is issued on one D2H Req lane. With no timeouts, CLFlush trackers or link-down, the timeout index, the
+  orphaning of read trackers on a tick, the CLFlush flags and the abort bit are covered only by simulation. Its
+  host never has a GO or a GO_WritePull outstanding together with a snoop of the same line, so the GO correction
+  changes no snoop decision in the model.
 
 What the models settled:
 
@@ -902,5 +927,9 @@ What the models settled:
 - Without the set-hazard stall every S3 change must reach younger operations of the set: the written row, read and
   write trackers allocated or retired, replay entries taken or freed. Forwarding allocations alone leaves a snoop
   parked on a tracker that its line's install has just retired (R14).
+- An evict issued in the S2 cycle of a snoop must reach the snoop's S3. Without the registered issue index the snoop
+  cancels an evict that the host already holds. The hold on issue while the snoop is in S3 stays as it was.
+- The data a snoop takes in S3 must be forwarded to a younger snoop of the line in S2, or the dirty data goes out
+  twice.
 - The operation in S0 reads the array on the edge of the S3 write. Forwarding only to S1 and S2 leaves it with the
   old row, and an ownership write's M state and LRU update are lost to its victim choice (R15).

@@ -107,7 +107,7 @@ specification, and a snoop over it fails the test.
 | Line and branch coverage, cover points | `make coverage` | 99.2% (1,706 of 1,719), 98.9% (1,312 of 1,326), 63 cover points | 90%, all hit |
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 33 of 33 killed, none waived | |
-| Murphi models | `make rumur` | clean: 1,302,399 states (protocol), 1,214,312 (pipeline), 53,833 (liveness), every fix-off copy fails | |
+| Murphi models | `make rumur` | clean: 1,302,399 states (protocol), 1,539,223 (pipeline), 54,553 (liveness), every fix-off copy fails | |
 | CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 37.4 minutes, 4,394 CPU-seconds (lint, test and elab 2,612, coverage 5, proofs beside them 871, mutant rows beside them 905), 315 passed, 0 failed | 60 minutes, PASS |
 | CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 15.0 minutes, 4,994 CPU-seconds (lint, test and elab 3,027, coverage 6, proofs beside them 942, mutant rows beside them 1,016), 315 passed, 0 failed | 30 minutes, PASS |
 
@@ -130,7 +130,7 @@ specification, and a snoop over it fails the test.
 | R return on a complete burst | A burst of 2 to 16 lines waits for its last line before R starts, so its first beat comes later than before when its lines arrive spread out. No directed test drives the reuse of a long burst's slot by a short one (design review G1); assertions cover it. |
 | File size | `iny_tag_bank.sv` (653 lines) and `iny_tag_decide.sv` (616) are past the split guideline. |
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
-| Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. |
+| Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
 | Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The timeout answers of one tick go lowest bound CQID first, one at a time, alternating with retirements. |
 | Weak writes behind orphaned weak-write trackers | When every weak slot is held by an orphaned tracker whose host never answers, a weak write waits until a link-down or a raise of WEAK_WRITE_CAP (design review R26). The specification promises no timeout for an operation that holds no tracker. |
