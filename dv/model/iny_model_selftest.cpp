@@ -10,6 +10,7 @@
 #include "iny_ref_model.h"
 #include "iny_scoreboard.h"
 #include "iny_snoop_bound.h"
+#include "iny_timeout_bound.h"
 
 using namespace iny;
 
@@ -1684,7 +1685,86 @@ int snoop_bound_checks() {
     const auto two = judge_snoops({snoop(x, 700, 705), snoop(x, 708, 720)}, {}, clock);
     expect(two[1].k == 0 && two[1].over, "a snoop answered before the accept is not ahead");
   }
+  {
+    const uint32_t bank = static_cast<uint32_t>(bank_of(x));
+    const std::vector<FillRecord> fills = {fill(x, 100, 150, 400)};
+    const std::vector<SnoopRecord> parked = {snoop(x, 160, 450, d2h_rsp::RspIHitSE)};
+    const auto due = judge_snoops(parked, fills, clock, {{bank, 380, 405}});
+    const auto plain = judge_snoops(parked, fills, clock, {});
+    expect(due[0].wake == 415 && !due[0].over, "a timeout install due in the window widens it to 15 cycles");
+    expect(plain[0].wake == 410 && plain[0].over, "without timeout installs the window stays 10 cycles");
+    expect(judge_snoops(parked, fills, clock, {{bank, 300, 399}})[0].wake == 410,
+           "timeout installs done before the last message leave the window");
+    expect(judge_snoops(parked, fills, clock, {{bank, 411, 500}})[0].wake == 410,
+           "timeout installs due after the plain window leave it");
+    expect(judge_snoops(parked, fills, clock, {{(bank + 1) & 3, 380, 405}})[0].wake == 410,
+           "timeout installs of another bank leave the window");
+    const std::vector<FillRecord> two = {fill(x, 100, 150, 400), fill(x + 0x100000, 100, 150, 401)};
+    const auto behind = judge_snoops({snoop(x + 0x100000, 160, 461, d2h_rsp::RspIHitSE)}, two, clock,
+                                     {{bank, 380, kNever}});
+    expect(behind[0].wake == 426, "an older fill of the bank delays the install by 10 while timeouts are due");
+  }
   if (!failures) printf("pass snoop bounds\n");
+  return failures;
+}
+
+// READ TIMEOUT BOUNDS
+// Tick periods with the ticks stopped and started, trackers sharing a tick, R order within an ID and a busy port.
+int timeout_bound_checks() {
+  int failures = 0;
+  auto expect = [&failures](bool ok, const char *what) {
+    if (!ok) {
+      ++failures;
+      printf("FAIL timeout bound: %s\n", what);
+    }
+  };
+  TickHistory ticks;
+  ticks.set(1000, 64);
+  ticks.set(5000, 0);
+  expect(ticks.after_periods(100, 8) == 1512, "ages hold while the tick is 0");
+  expect(ticks.after_periods(2000, 7) == 2448, "seven periods of 64 cycles");
+  expect(ticks.after_periods(4900, 8) == kNever, "no timeout once the ticks stop");
+  expect(ticks.periods_between(900, 1032) == 0.5, "half a period");
+
+  auto tracker = [](uint32_t bank, int port, uint32_t id, uint64_t accept, uint64_t valid, uint64_t answer) {
+    ReadTimeout t;
+    t.bank = bank;
+    t.port = port;
+    t.id = id;
+    t.accept = accept;
+    t.valid = valid;
+    t.answer = answer;
+    return t;
+  };
+  const uint64_t three = 1512 + 16 + 2 * 14;
+  {
+    const auto v = judge_read_timeouts({tracker(1, 0, 0, 100, 120, three), tracker(1, 1, 0, 110, 130, three + 1),
+                                        tracker(1, 2, 0, 400, 420, 1000 + 448), tracker(2, 3, 0, 100, 120, 1528)},
+                                       ticks, {});
+    expect(v[0].sharing == 3 && v[0].latest == three && !v[0].late, "three trackers of a bank on one tick");
+    expect(v[1].late, "an SLVERR a cycle past the bound is late");
+    expect(v[2].early == false && v[3].sharing == 1 && !v[3].late, "a lone tracker of another bank");
+    const auto early = judge_read_timeouts({tracker(1, 0, 0, 100, 120, 1447)}, ticks, {});
+    expect(early[0].early, "an SLVERR before 7 periods is early");
+  }
+  {
+    TickHistory running;
+    running.set(0, 64);
+    const auto apart = judge_read_timeouts({tracker(0, 0, 0, 100, 110, 0), tracker(0, 1, 0, 150, 160, 0),
+                                            tracker(0, 2, 0, 200, 210, 0)}, running, {});
+    expect(apart[0].sharing == 2 && apart[1].sharing == 3 && apart[2].sharing == 2,
+           "trackers a whole period apart cannot share a tick");
+  }
+  {
+    const auto order = judge_read_timeouts({tracker(1, 0, 5, 100, 120, 2000), tracker(1, 0, 5, 101, 121, 2001)},
+                                           ticks, {});
+    expect(!order[1].late && order[1].due == 2001, "R order within an ID moves the bound on");
+    const std::vector<std::vector<uint64_t>> beats = {{1542, 1543, 1544, 1545}};
+    const auto busy = judge_read_timeouts({tracker(1, 0, 5, 100, 120, 1545), tracker(1, 0, 6, 100, 120, 0)}, ticks,
+                                          beats);
+    expect(!busy[0].late && busy[1].late, "R beats of other reads fill the port, a missing SLVERR is late");
+  }
+  if (!failures) printf("pass timeout bounds\n");
   return failures;
 }
 
@@ -1695,8 +1775,10 @@ int main() {
   const int value_failures = value_checks();
   const int log_failures = log_checks();
   const int snoop_failures = snoop_bound_checks();
-  int failures = (burst_failures != 0) + (value_failures != 0) + (log_failures != 0) + (snoop_failures != 0);
-  int run = 4;
+  const int timeout_failures = timeout_bound_checks();
+  int failures = (burst_failures != 0) + (value_failures != 0) + (log_failures != 0) + (snoop_failures != 0) +
+                 (timeout_failures != 0);
+  int run = 5;
   if (!burst_failures) printf("pass burst split\n");
 
   for (auto &test : legal_cases()) {

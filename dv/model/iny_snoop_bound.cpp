@@ -49,15 +49,43 @@ uint32_t woken_most(uint32_t n) { return 1 + n / kSnoopTurn; }
 
 uint32_t turns_most(uint32_t k) { return 1 + k / kSnoopTurn; }
 
+}  // namespace
+
 uint64_t last_message(const FillRecord &fill) {
   if (!fill.go || (fill.has_data && !fill.data)) return 0;
   return fill.has_data ? std::max(fill.go, fill.data) : fill.go;
 }
 
-// Latest install of each fill: a bank installs its fills oldest first by their last message, each within
-// 10 + 5 r cycles, with r counting the older fills of the bank that may still be waiting.
-std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills) {
+// INSTALL WINDOWS
+std::vector<TimeoutDue> timeout_dues(const std::vector<LineOpRecord> &ops, const TickHistory &ticks) {
+  std::vector<TimeoutDue> dues;
+  if (!ticks.ever_set()) return dues;
+  for (const LineOpRecord &op : ops) {
+    if (op.answer != kNever && !op.failed) continue;
+    const uint64_t from = ticks.after_periods(op.accept, kAgeLimit - 1);
+    if (from == kNever || from > op.answer) continue;
+    dues.push_back({static_cast<uint32_t>(bank_of(op.line) & 3), from, op.answer});
+  }
+  return dues;
+}
+
+bool timeout_due_in(const std::vector<TimeoutDue> &dues, uint32_t bank, uint64_t from, uint64_t to) {
+  for (const TimeoutDue &due : dues)
+    if (due.bank == bank && due.from <= to && due.to >= from) return true;
+  return false;
+}
+
+uint64_t install_window(uint64_t older, bool timeouts_due) {
+  return timeouts_due ? kInstallBaseTimeout + kInstallPerFillTimeout * older : kInstallBase + kInstallPerFill * older;
+}
+
+// A bank installs its fills oldest first by their last message, with r counting the older fills of the bank that
+// may still be waiting. When a timeout install of the bank falls due before the plain window closes, one can go
+// ahead of each of those fills and of the fill itself.
+std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills, const std::vector<TimeoutDue> &dues,
+                                      std::vector<bool> *widened) {
   std::vector<uint64_t> latest(fills.size(), 0);
+  if (widened) widened->assign(fills.size(), false);
   std::vector<size_t> order;
   for (size_t f = 0; f < fills.size(); ++f)
     if (last_message(fills[f])) order.push_back(f);
@@ -66,26 +94,27 @@ std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills) {
   std::vector<std::vector<size_t>> waiting(4);
   for (size_t f : order) {
     const uint64_t end = last_message(fills[f]);
-    std::vector<size_t> &bank = waiting[bank_of(fills[f].line) & 3];
+    const uint32_t bank_index = static_cast<uint32_t>(bank_of(fills[f].line) & 3);
+    std::vector<size_t> &bank = waiting[bank_index];
     bank.erase(std::remove_if(bank.begin(), bank.end(), [&](size_t g) { return latest[g] < end; }), bank.end());
-    latest[f] = end + kInstallBase + kInstallPerFill * bank.size();
+    const bool due = timeout_due_in(dues, bank_index, end, end + install_window(bank.size(), false));
+    latest[f] = end + install_window(bank.size(), due);
+    if (widened) (*widened)[f] = due;
     bank.push_back(f);
   }
   return latest;
 }
 
-}  // namespace
-
 // CLASSES AND BOUNDS
 std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, const std::vector<FillRecord> &fills,
-                                       const RspClock &clock) {
+                                       const RspClock &clock, const std::vector<TimeoutDue> &dues) {
   const size_t count = snoops.size();
   std::vector<SnoopVerdict> verdicts(count);
   std::vector<uint64_t> sent(count), fill_end(count, 0), wake_latest(count, 0);
   for (size_t i = 0; i < count; ++i)
     sent[i] = snoops[i].answered || snoops[i].lost ? snoops[i].sent : ~0ull;
 
-  const std::vector<uint64_t> install = installs_latest(fills);
+  const std::vector<uint64_t> install = installs_latest(fills, dues);
   std::unordered_map<uint64_t, std::vector<size_t>> fills_of;
   for (size_t f = 0; f < fills.size(); ++f) fills_of[fills[f].line].push_back(f);
 

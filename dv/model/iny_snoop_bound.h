@@ -4,6 +4,8 @@
 #include <cstdint>
 #include <vector>
 
+#include "iny_timeout_bound.h"
+
 namespace iny {
 
 // Interface specification, Snoops, Snoop latency
@@ -15,6 +17,8 @@ constexpr uint32_t kWakePerTake = 22;
 constexpr uint32_t kWakePerTurn = 9;
 constexpr uint64_t kInstallBase = 10;     // install leaves S3 within 10 + 5 r of the fill's last GO or H2D Data
 constexpr uint64_t kInstallPerFill = 5;   // r: older fills of the bank not yet installed
+constexpr uint64_t kInstallBaseTimeout = 15;    // 15 + 10 r while timeout installs are due in the bank
+constexpr uint64_t kInstallPerFillTimeout = 10;
 
 enum class SnoopClass : uint8_t { Fast, Waiting, Either };
 
@@ -29,6 +33,34 @@ struct FillRecord {
   uint64_t data = 0;          // H2D Data transfer, 0 until seen
   bool has_data = true;       // RdOwnNoData carries none
 };
+
+// An AXI line operation that can hold a read tracker: a read, or an ownership write.
+struct LineOpRecord {
+  uint64_t line = 0;
+  uint64_t accept = 0;        // AR or AW handshake
+  uint64_t answer = 0;        // R beat of the line or B, kNever while open
+  bool failed = false;        // SLVERR
+};
+
+// A stretch in which a timeout install of a read tracker of the bank may be due. It runs from 7 tick periods after
+// the address handshake of an operation to its SLVERR, and on while the operation is open.
+struct TimeoutDue {
+  uint32_t bank = 0;
+  uint64_t from = 0, to = 0;
+};
+
+std::vector<TimeoutDue> timeout_dues(const std::vector<LineOpRecord> &ops, const TickHistory &ticks);
+bool timeout_due_in(const std::vector<TimeoutDue> &dues, uint32_t bank, uint64_t from, uint64_t to);
+
+// Latest install of a fill after its last message, with `older` fills of the bank ahead of it.
+uint64_t install_window(uint64_t older, bool timeouts_due);
+
+// The later of a fill's GO and H2D Data, 0 until both have come.
+uint64_t last_message(const FillRecord &fill);
+
+// Latest install of each fill, 0 for a fill not yet complete. `widened` marks the fills given 15 + 10 r.
+std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills, const std::vector<TimeoutDue> &dues,
+                                      std::vector<bool> *widened = nullptr);
 
 struct SnoopRecord {
   uint64_t line = 0;
@@ -68,7 +100,7 @@ struct SnoopVerdict {
 // Decides each snoop's class from the ports and checks it against the bound of its class, or of both
 // classes where the ports cannot tell.
 std::vector<SnoopVerdict> judge_snoops(const std::vector<SnoopRecord> &snoops, const std::vector<FillRecord> &fills,
-                                       const RspClock &clock);
+                                       const RspClock &clock, const std::vector<TimeoutDue> &dues = {});
 
 }  // namespace iny
 

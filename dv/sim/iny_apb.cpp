@@ -19,6 +19,7 @@ void ApbDriver::observe(uint64_t cycle, bool in_reset) {
     ops_.pop_front();
     phase_ = IDLE;
     if (t.apb_pslverr) errors().fail(cycle, "apb", "PSLVERR at address 0x%03x", op.addr);
+    if (op.write && on_write) on_write(op.addr, op.data, op.strb, cycle);
     if (op.done) op.done(op.write ? 0 : t.apb_prdata, cycle);
   }
 }

@@ -20,6 +20,8 @@ class ApbDriver {
   void observe(uint64_t cycle, bool in_reset);
   void drive(uint64_t cycle, bool in_reset);
 
+  std::function<void(uint32_t addr, uint32_t data, uint8_t strb, uint64_t cycle)> on_write;  // every write done
+
  private:
   struct Op {
     bool write;

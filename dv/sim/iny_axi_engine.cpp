@@ -1,5 +1,6 @@
 #include "iny_axi_engine.h"
 
+#include <algorithm>
 #include <set>
 
 #include "iny_scoreboard.h"
@@ -50,7 +51,27 @@ bool AxiEngine::idle() const {
          w_queue_.empty() && !ar_shown_ && !aw_shown_;
 }
 
+std::vector<uint64_t> AxiEngine::lines_of(const AxiBurst &burst) {
+  std::vector<uint64_t> lines;
+  for (int n = 0; n <= burst.len; ++n) {
+    const uint64_t line = axi_beat_addr(burst, n) >> 6;
+    if (std::find(lines.begin(), lines.end(), line) == lines.end()) lines.push_back(line);
+  }
+  return lines;
+}
+
+// Operations cut by a block reset are never answered.
 void AxiEngine::block_reset() {
+  if (on_line_close) {
+    for (const auto &q : read_out_)
+      for (const ReadOut &out : q)
+        for (uint64_t line : lines_of(out.burst))
+          if (std::find(out.closed.begin(), out.closed.end(), line) == out.closed.end())
+            on_line_close(line, out.accept, 0, false);
+    for (const auto &q : write_out_)
+      for (const WriteOut &out : q)
+        for (uint64_t line : out.owned) on_line_close(line, out.accept, 0, false);
+  }
   for (auto &q : read_out_) q.clear();
   for (auto &q : write_out_) q.clear();
   w_queue_.clear();
@@ -122,6 +143,11 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
     } else {
       ReadOut &out = q.front();
       ++out.seen;
+      const uint64_t line = axi_beat_addr(out.burst, out.seen - 1) >> 6;
+      if (std::find(out.closed.begin(), out.closed.end(), line) == out.closed.end()) {
+        out.closed.push_back(line);
+        if (on_line_close) on_line_close(line, out.accept, cycle, beat.resp == 2);
+      }
       const bool expect_last = out.seen == out.beats;
       if (beat.last != expect_last)
         errors().fail(cycle, "axi", "port %d R id %d beat %d of %d has rlast %d", port_, id,
@@ -149,6 +175,8 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
     } else {
       if (!q.front().aw_done || !q.front().w_done)
         errors().fail(cycle, "axi", "port %d B id %d before its AW and last W", port_, id);
+      if (on_line_close)
+        for (uint64_t line : q.front().owned) on_line_close(line, q.front().accept, cycle, beat.resp == 2);
       q.pop_front();
       --writes_in_flight_;
     }
@@ -160,7 +188,9 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
   if (ar_fire) {
     ++stats.ar;
     if (!stats.first_ar_cycle) stats.first_ar_cycle = cycle;
-    read_out_[ar_burst_.id].push_back({ar_burst_.len + 1, 0});
+    read_out_[ar_burst_.id].push_back({ar_burst_.len + 1, 0, ar_burst_, cycle, {}});
+    if (on_line_open)
+      for (uint64_t line : lines_of(ar_burst_)) on_line_open(line, cycle);
     AxiAr beat{port_, ar_burst_.id, ar_burst_.addr, ar_burst_.len, ar_burst_.size,
                ar_burst_.burst, ar_burst_.lock, cycle};
     scoreboard_.ar(beat);
@@ -174,8 +204,14 @@ void AxiEngine::observe(uint64_t cycle, bool in_reset) {
   if (aw_fire) {
     ++stats.aw;
     if (!stats.first_aw_cycle) stats.first_aw_cycle = cycle;
-    for (WriteOut &out : write_out_[aw_burst_.id])
-      if (out.serial == aw_serial_) out.aw_done = true;
+    for (WriteOut &out : write_out_[aw_burst_.id]) {
+      if (out.serial != aw_serial_) continue;
+      out.aw_done = true;
+      out.accept = cycle;
+      if (aw_burst_.user == iny::write_class::Ownership) out.owned = lines_of(aw_burst_);
+      if (on_line_open)
+        for (uint64_t line : out.owned) on_line_open(line, cycle);
+    }
     AxiAw beat{port_, aw_burst_.id, aw_burst_.addr, aw_burst_.len, aw_burst_.size,
                aw_burst_.burst, aw_burst_.lock, cycle, aw_burst_.user};
     scoreboard_.aw(beat);
@@ -250,7 +286,7 @@ void AxiEngine::drive(uint64_t cycle, bool in_reset) {
     aw_shown_ = true;
     ++writes_in_flight_;
     aw_serial_ = write_serial_++;
-    write_out_[aw_burst_.id].push_back({aw_serial_, false, false});
+    write_out_[aw_burst_.id].push_back({aw_serial_, false, false, 0, {}});
     w_queue_.push_back({aw_burst_, aw_serial_, 0});
   }
   *p.awvalid = aw_shown_;

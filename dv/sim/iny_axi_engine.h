@@ -80,6 +80,9 @@ class AxiEngine {
   std::function<void(const AxiBurst &, uint64_t cycle)> on_ar;  // every AR handshake
   std::function<void(const AxiBurst &, uint64_t cycle)> on_aw;
   std::function<void(const AxiB &)> on_b;
+  // line operations that can hold a read tracker: read lines, and the lines of ownership writes
+  std::function<void(uint64_t line, uint64_t accept)> on_line_open;
+  std::function<void(uint64_t line, uint64_t accept, uint64_t cycle, bool failed)> on_line_close;
   EngineStats stats;
   bool stop_traffic = true;
 
@@ -87,11 +90,16 @@ class AxiEngine {
   struct ReadOut {
     int beats;
     int seen;
+    AxiBurst burst;
+    uint64_t accept;
+    std::vector<uint64_t> closed;  // lines whose first beat has come
   };
   struct WriteOut {
     uint64_t serial;
     bool aw_done;
     bool w_done;
+    uint64_t accept = 0;
+    std::vector<uint64_t> owned;   // lines of an ownership write, from its AW
   };
   struct WriteQueued {
     AxiBurst burst;
@@ -100,6 +108,7 @@ class AxiEngine {
   };
 
   void check_stable(uint64_t cycle);
+  static std::vector<uint64_t> lines_of(const AxiBurst &burst);
 
   int port_;
   AxiPins &pins_;

@@ -31,8 +31,22 @@ Bench::Bench(const SimOptions &opts, const CsrSettings &settings, int argc, char
       apb(dut) {
   scoreboard.set_log(stdout, opts.log_limit);
   errors().set_limit(opts.log_limit);
-  for (int p = 0; p < kPorts; ++p)
+  for (int p = 0; p < kPorts; ++p) {
     engines.emplace_back(new AxiEngine(p, dut.axi[p], scoreboard, mix64(opts.seed * 31 + p + 1)));
+    engines.back()->on_line_open = [this](uint64_t line, uint64_t accept) { host.line_op_open(line, accept); };
+    engines.back()->on_line_close = [this](uint64_t line, uint64_t accept, uint64_t c, bool failed) {
+      host.line_op_close(line, accept, c, failed);
+    };
+  }
+
+  // A TIMEOUT_TICK write counts from the cycle after its access phase.
+  apb.on_write = [this](uint32_t addr, uint32_t data, uint8_t strb, uint64_t c) {
+    if (addr != INY_REG_TIMEOUT_TICK) return;
+    uint32_t value = host.ticks().value();
+    for (int byte = 0; byte < 4; ++byte)
+      if (strb >> byte & 1) value = (value & ~(0xFFu << 8 * byte)) | (data & 0xFFu << 8 * byte);
+    host.timeout_tick(c + 1, value & INY_TIMEOUT_TICK_MASK);
+  };
   dut.top().rst_n = 0;
   dut.top().link_up = 0;
   scoreboard.reset_asserted(0);
@@ -202,6 +216,7 @@ void Bench::set_reset(bool asserted) {
     reset_since_ = c;
     ++resets;
     scoreboard.reset_asserted(c);
+    host.timeout_tick(c, INY_TIMEOUT_TICK_RESET);
     host.link_lost(c);
     for (auto &engine : engines) engine->block_reset();
   } else {

@@ -169,13 +169,49 @@ bool HostModel::line_fill_pending(uint64_t line_addr, uint64_t cycle) const {
 }
 
 // A bank installs its complete fills oldest first, each within 10 + 5 r cycles of its last message, r counting
-// the older fills of the bank that may still wait (interface specification, snoop latency).
+// the older fills of the bank that may still wait, or 15 + 10 r while timeout installs are due in the bank
+// (interface specification, snoop latency).
 void HostModel::fill_complete(uint64_t line_addr, uint64_t cycle) {
-  std::vector<uint64_t> &due = installs_due_[iny::bank_of(line_addr) & 3];
+  const uint32_t bank = iny::bank_of(line_addr) & 3;
+  std::vector<uint64_t> &due = installs_due_[bank];
   due.erase(std::remove_if(due.begin(), due.end(), [&](uint64_t at) { return at < cycle; }), due.end());
-  const uint64_t latest = cycle + iny::kInstallBase + iny::kInstallPerFill * due.size();
+  const bool timeouts = timeout_due_now(bank, cycle, cycle + iny::install_window(due.size(), false));
+  const uint64_t latest = cycle + iny::install_window(due.size(), timeouts);
   due.push_back(latest);
   info(line_addr).install_due = latest;
+}
+
+// TIMEOUT INSTALLS
+// Whether an operation still open will fail is not known yet, so every open one counts from 7 tick periods
+// after its address handshake.
+bool HostModel::timeout_due_now(uint32_t bank, uint64_t from, uint64_t to) const {
+  if (!ticks_.ever_set()) return false;
+  const std::multiset<uint64_t> &open = open_accepts_[bank];
+  if (!open.empty() && ticks_.after_periods(*open.begin(), iny::kAgeLimit - 1) <= to) return true;
+  return iny::timeout_due_in(iny::timeout_dues(failed_ops_, ticks_), bank, from, to);
+}
+
+void HostModel::line_op_open(uint64_t line_addr, uint64_t accept) {
+  ++open_ops_[{line_addr, accept}];
+  open_accepts_[iny::bank_of(line_addr) & 3].insert(accept);
+}
+
+void HostModel::line_op_close(uint64_t line_addr, uint64_t accept, uint64_t cycle, bool failed) {
+  auto it = open_ops_.find({line_addr, accept});
+  if (it == open_ops_.end()) return;
+  if (--it->second == 0) open_ops_.erase(it);
+  const uint32_t bank = iny::bank_of(line_addr) & 3;
+  std::multiset<uint64_t> &open = open_accepts_[bank];
+  auto at = open.find(accept);
+  if (at != open.end()) open.erase(at);
+  if (failed && ticks_.after_periods(accept, iny::kAgeLimit - 1) <= cycle)
+    failed_ops_.push_back({line_addr, accept, cycle, true});
+}
+
+std::vector<iny::TimeoutDue> HostModel::timeout_dues() const {
+  std::vector<iny::LineOpRecord> ops = failed_ops_;
+  for (const auto &entry : open_ops_) ops.push_back({entry.first.first, entry.first.second, iny::kNever, false});
+  return iny::timeout_dues(ops, ticks_);
 }
 
 void HostModel::schedule(uint64_t at, uint32_t cqid, Event event) {
@@ -1323,5 +1359,5 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
 }
 
 std::vector<iny::SnoopVerdict> HostModel::judge_snoops() const {
-  return iny::judge_snoops(snoop_log_, fill_log_, rsp_clock_);
+  return iny::judge_snoops(snoop_log_, fill_log_, rsp_clock_, timeout_dues());
 }

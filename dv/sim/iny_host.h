@@ -3,7 +3,9 @@
 
 #include <array>
 #include <deque>
+#include <map>
 #include <queue>
+#include <set>
 #include <unordered_map>
 #include <vector>
 
@@ -146,6 +148,14 @@ class HostModel {
   // snoop latency bounds, from what the ports showed
   std::vector<iny::SnoopVerdict> judge_snoops() const;
   const std::vector<iny::SnoopRecord> &snoop_records() const { return snoop_log_; }
+  const std::vector<iny::FillRecord> &fill_records() const { return fill_log_; }
+
+  // AXI line operations that can hold a read tracker, and TIMEOUT_TICK, for the install window under timeouts
+  void line_op_open(uint64_t line, uint64_t accept);
+  void line_op_close(uint64_t line, uint64_t accept, uint64_t cycle, bool failed);
+  void timeout_tick(uint64_t cycle, uint32_t tick) { ticks_.set(cycle, tick); }
+  const iny::TickHistory &ticks() const { return ticks_; }
+  std::vector<iny::TimeoutDue> timeout_dues() const;
   uint64_t counted_rsp_cycles(uint64_t from, uint64_t to) const { return rsp_clock_.counted(from, to); }
   void check_drained(uint64_t cycle);
 
@@ -271,6 +281,7 @@ class HostModel {
   uint32_t new_uqid();
   LineInfo &info(uint64_t line) { return lines_[line]; }
   bool line_fill_pending(uint64_t line, uint64_t cycle) const;
+  bool timeout_due_now(uint32_t bank, uint64_t from, uint64_t to) const;
   void fill_complete(uint64_t line, uint64_t cycle);
   void schedule(uint64_t at, uint32_t cqid, Event event);
   void run_event(const Timed &t, uint64_t cycle);
@@ -338,6 +349,10 @@ class HostModel {
   std::vector<iny::SnoopRecord> snoop_log_;
   std::vector<iny::FillRecord> fill_log_;
   std::array<std::vector<uint64_t>, 4> installs_due_;  // per bank, latest installs of complete fills
+  iny::TickHistory ticks_;
+  std::map<std::pair<uint64_t, uint64_t>, int> open_ops_;   // line and accept of open line operations
+  std::array<std::multiset<uint64_t>, 4> open_accepts_;     // per bank
+  std::vector<iny::LineOpRecord> failed_ops_;               // closed with SLVERR late enough to be timeouts
   iny::RspClock rsp_clock_;
   std::unordered_map<uint64_t, WriteTrip> trips_;  // by request generation
 
