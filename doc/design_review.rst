@@ -725,17 +725,17 @@ through them (rows H1 to H9).
      - medium
      - The bank alternates timeout installs with fill installs when both wait, and takes its timeouts lowest index
        first among themselves. The specification's window grows to 15 + 10r cycles while timeout installs are due in
-       the bank. The harness still allows 10 + 5r there, which is stricter (listed).
-     - assertions ``a_timeout_after_normal`` and ``a_normal_after_timeout`` in ``iny_mshr_chk``; no directed
-       test (listed)
+       the bank, and the harness allows that window only while the ports show a timeout install may be due there.
+     - assertions ``a_timeout_after_normal`` and ``a_normal_after_timeout`` in ``iny_mshr_chk``,
+       ``rd_timeout_fills_1`` and ``_2``
    * - H6
      - Many read trackers of one bank timing out on one tick break the specified timeout bound, which had no growth
        term for read trackers.
      - medium
      - The specification adds 14 cycles for every other read tracker of the bank that times out on the tick, up
        to 8 x TIMEOUT_TICK + 898 cycles, from one fill install and four snoops ahead of each timeout install.
-     - ``timeout_rd_any_1`` and the other read timeout tests for one tracker; the growth is not measured
-       (listed)
+     - ``timeout_rd_any_1`` and the other read timeout tests for one tracker, ``rd_timeout_bank_1``,
+       ``rd_timeout_banks_1`` and ``rd_timeout_fills_1`` and ``_2`` for the growth
    * - H7
      - A merge of the bank error slots that takes waited events first, lowest bank among them, lets two busy banks
        alternate and starve a third.

@@ -214,6 +214,23 @@ Errors and timeouts
        every write-class answer. SLVERR inside the widened bound, 64 TIMEOUT
        events, ORPHAN_COUNT, then the late answers reach host memory once.
      - Timeouts
+   * - ``rd_timeout_bank_1``, ``rd_timeout_banks_1``
+     - The host holds the answers of all 64 read trackers of one bank, then
+       of all 256. The ticks start once every request is out, so each bank's
+       trackers time out on one tick. Every SLVERR falls inside the window of
+       the bound model (``dv/model/iny_timeout_bound``), 14 cycles wider for
+       each other tracker of the bank, with R order within an ID allowed for.
+       TIMEOUT is logged for each with the lowest CQID recorded, and the late
+       answers free every orphan (design review H6).
+     - Timeouts, Error classes
+   * - ``rd_timeout_fills_1``, ``_2``
+     - 48 read trackers of banks 0 and 1 time out on one tick while 16 fills
+       of other lines in each of the four banks complete among the timeout
+       installs. Each fill line is snooped just after the install window of
+       the snoop-bound model, ``15 + 10 r`` in banks 0 and 1 and
+       ``10 + 5 r`` in banks 2 and 3, and the snoop must meet the fast-class
+       bound (design review H5).
+     - Timeouts, Snoop latency
    * - ``illegal_rsp_busy_1``
      - H2D Rsp opcodes and GO states outside the enums or not allowed by the
        request, and H2D Data for a write tracker, sent to busy trackers. Each

@@ -19,6 +19,7 @@
 #include "iny_review_directed.h"
 #include "iny_round_directed.h"
 #include "iny_snoop_class_directed.h"
+#include "iny_timeout_directed.h"
 #include "iny_traffic.h"
 
 namespace {
@@ -576,6 +577,8 @@ void setup_snoop_class_only(Context &, Bench &b) { setup_snoop_class(b); }
 
 void setup_snoop_rsp_credits_only(Context &, Bench &b) { setup_snoop_rsp_credits(b); }
 
+void setup_timeout_only(Context &, Bench &b) { setup_timeout_directed(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -781,6 +784,12 @@ const std::vector<Scenario> &scenarios() {
        setup_snoop_class_only, directed(body_snoop_wait_turn)},
       {"snoop_rsp_credits", "snoops with D2H Rsp credits withheld, then ready low, then both random", 0, 0.0,
        nullptr, setup_snoop_rsp_credits_only, directed(body_snoop_rsp_credits)},
+      {"rd_timeout_bank", "all 64 read trackers of one bank time out on one tick", 0, 0.0, nullptr,
+       setup_timeout_only, directed(body_rd_timeout_bank)},
+      {"rd_timeout_banks", "all 256 read trackers time out on one tick, four reads on each port and ID", 0, 0.0,
+       nullptr, setup_timeout_only, directed(body_rd_timeout_banks)},
+      {"rd_timeout_fills", "read timeouts in two banks with fills of every bank completing among them, snooped at "
+       "the end of their install windows", 0, 0.0, nullptr, setup_timeout_only, directed(body_rd_timeout_fills)},
   };
   return table;
 }

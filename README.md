@@ -123,7 +123,7 @@ specification, and a snoop over it fails the test.
 | Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls` | The Verilator model of the 256 KiB netlist (955,934 cells) needs about 22 KB per cell, about 21 GB before its C++ is compiled, and this 24 GB machine does not have it, so `make gls` refuses the build and fails without running `rw_one_line_1`. It needs a machine with at least 32 GB. The RTL with the `dv/gls` macro models passes `rw_one_line_1`, which checks the models but is no gate-level result. The gate-level harness runs without the bound checkers. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. |
-| Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). No test measures either, and the harness still allows `10 + 5r` for the snoop figures, which is stricter. |
+| Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). `rd_timeout_bank_1`, `rd_timeout_banks_1` and `rd_timeout_fills_1` and `_2` check both. The block answers one timeout every 3 to 4 cycles in each bank, so the last SLVERR of a full bank comes about 630 cycles inside its bound. The ports do not show when a timeout install is due, so the harness allows the wider window from 7 tick periods after the address handshake of a read or ownership write that ends with SLVERR until that SLVERR, and while such an operation is open. A snoop placed just after the window catches an install only when it is more than a few cycles late and not the one S0 offers as the snoop arrives. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
 | Illegal Drop with timeouts off | A tracker given an illegal GO_WritePull_Drop is left as it was. With TIMEOUT_TICK 0 it then waits for a legal answer, a link-down or a reset, and so do operations of its line and an ordered write behind it (design review F15). |
 | Held write entries | Each bank keeps one write tracker for its victims, so at most 76 trackers serve writes while the victim registers are full, and every parked victim wakes on a refill while only one takes it. `weak_recall` follows a change of WEAK_WRITE_CAP, so rewriting the same value recalls nothing. |
