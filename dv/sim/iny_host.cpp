@@ -727,7 +727,7 @@ void HostModel::release(uint32_t cqid) {
 // SNOOPS
 bool HostModel::snoop(uint64_t line_addr, uint32_t opcode, bool behind_pull) {
   LineInfo &li = info(line_addr);
-  if (li.snoop || (li.pull && !behind_pull)) return false;
+  if ((li.snoop && !knobs.same_line_snoops) || (li.pull && !behind_pull)) return false;
   const uint32_t uqid = new_uqid();
   Snoop s;
   s.op = opcode;

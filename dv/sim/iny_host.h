@@ -64,6 +64,7 @@ struct HostKnobs {
   int go_delay = -1;              // fixed cycles from the answer to the GO, negative draws the jitter
   int data_delay = -1;            // same for the H2D Data
   bool pull_behind_snoop = false; // answer an evict while a snoop of its line is still open
+  bool same_line_snoops = false;  // send a snoop while another snoop of its line is still open
 };
 
 // H2D message faults. A fault catches one message class (an H2D Rsp opcode, or H2D Data), for GO

@@ -14,6 +14,7 @@
 #include "iny_perf.h"
 #include "iny_spec_directed.h"
 #include "iny_wb_directed.h"
+#include "iny_window_directed.h"
 #include "iny_tag_directed.h"
 #include "iny_ver_directed.h"
 #include "iny_review_directed.h"
@@ -576,6 +577,8 @@ void setup_snoop_class_only(Context &, Bench &b) { setup_snoop_class(b); }
 
 void setup_snoop_rsp_credits_only(Context &, Bench &b) { setup_snoop_rsp_credits(b); }
 
+void setup_window_only(Context &, Bench &b) { setup_window_directed(b); }
+
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
 }
@@ -781,6 +784,14 @@ const std::vector<Scenario> &scenarios() {
        setup_snoop_class_only, directed(body_snoop_wait_turn)},
       {"snoop_rsp_credits", "snoops with D2H Rsp credits withheld, then ready low, then both random", 0, 0.0,
        nullptr, setup_snoop_rsp_credits_only, directed(body_snoop_rsp_credits)},
+      {"rt_tick_orphan_window", "reads of a line whose read tracker is orphaned on a tick shared with others", 0,
+       0.0, nullptr, setup_window_only, directed(body_rt_tick_orphan_window)},
+      {"clflush_orphan_window", "reads of a line around the timeout and the GO-I of its CLFlush tracker", 0, 0.0,
+       nullptr, setup_window_only, directed(body_clflush_orphan_window)},
+      {"snoop_pair_data_left", "two snoops of one line, 1 to 3 cycles apart, against an issued DirtyEvict", 0, 0.0,
+       nullptr, setup_window_only, directed(body_snoop_pair_data_left)},
+      {"link_down_tracker_window", "reads and snoops of lines with busy trackers, 0 to 12 cycles before link-down",
+       0, 0.0, nullptr, setup_window_only, directed(body_link_down_tracker_window)},
   };
   return table;
 }
