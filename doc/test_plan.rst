@@ -520,6 +520,66 @@ and check every address and data word at the host.
        and the weak and strong data reach host memory.
      - Resource rules, CQID map, Allocation disabled
 
+Trackers in their last cycles
+-----------------------------
+
+These tests put an operation on a line in the cycles where the line's tracker
+is orphaned, retires or is aborted, and two snoops of one line against an
+issued DirtyEvict. The block gives no port event at the tick, so the orphan
+sweeps find it from the answers. Reads that park on the tracker are woken by
+its orphaning and all answer in one cycle, and the first read answered in
+another cycle is the first one failed by its own lookup. Each sweep prints the
+offsets it reached around that read and fails when one from 4 before to 4
+after is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``rt_tick_orphan_window_1``
+     - Two or three read trackers of one bank, or two in each of two banks,
+       allocated at TIMEOUT_TICK 0 with their answers held, time out on one
+       tick of 16 cycles. A read of the line of the highest CQID of each
+       bank is accepted at every cycle from 10 before to 5 after the first
+       read failed by its own lookup, with a read hit behind it on its ID.
+       The read fails with SLVERR and zero data and sends no D2H request,
+       within 200 cycles or with its tracker's timeout (8 ticks, 16 cycles
+       and 14 for each other tracker of the bank), long before the late
+       answers. The hit follows it with OKAY. TIMEOUT and ORPHAN_COUNT
+       match the error-log model before and after the late answers.
+     - Where requests meet, Timeouts
+   * - ``clflush_orphan_window_1``
+     - The same sweep with two to four CLFlush trackers (flush writes of
+       uncached lines whose GO-I the host holds). Then a read of a flushed
+       line is accepted at every cycle from 8 before to 24 after the GO-I.
+       The flush completes with OKAY at its GO-I, and the read returns OKAY
+       within 600 cycles after one RdAny that follows the GO-I.
+     - Where requests meet, Timeouts
+   * - ``snoop_pair_data_left_1``
+     - An M line whose DirtyEvict has gone out ahead of a strong write,
+       with the host holding the answers, gets SnpData then SnpInv, or
+       SnpInv then SnpInv, accepted 1, 2 and 3 cycles apart. The host
+       model sends these in a directed mode, because the specification
+       says a host never does and answers the second from the state the
+       first left. The first snoop answers RspIFwdM with the M data, the
+       second RspIHitI without data, the DirtyEvict pull carries Bogus 1,
+       the M data reaches the host once with Bogus 0 and nothing is
+       logged.
+     - Snoops, Bogus, Where requests meet
+   * - ``link_down_tracker_window_1``
+     - A read without its GO, a strong write, a CLFlush and a read whose GO
+       has arrived hold their lines. Reads of the four lines are accepted
+       0 to 12 cycles before link_up falls, and in other rounds snoops of
+       them 1 to 15 cycles before. Every AXI operation fails with SLVERR
+       within 200 cycles after the ports open, a snoop answers RspIHitI
+       before the fall or not at all, and the snoop of the read with its GO
+       never answers. After recovery the log is empty and each line is
+       read again with one RdAny.
+     - Reset and link recovery, Snoops
+
 Tag pipeline unit tests
 =======================
 
