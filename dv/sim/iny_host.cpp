@@ -182,6 +182,13 @@ void HostModel::schedule(uint64_t at, uint32_t cqid, Event event) {
   timed_.push({at, cqid, requests_[cqid].gen, event});
 }
 
+void HostModel::follow(uint64_t at, uint32_t cqid, Event event) {
+  if (knobs.hold_follow)
+    follows_.push_back({at, cqid, requests_[cqid].gen, event});
+  else
+    schedule(at, cqid, event);
+}
+
 void HostModel::note_recent(uint64_t line_addr, uint64_t cycle) {
   if (recent_.size() < 8192) {
     recent_.push_back({line_addr, cycle});
@@ -193,7 +200,7 @@ void HostModel::note_recent(uint64_t line_addr, uint64_t cycle) {
 
 bool HostModel::idle() const {
   if (!sweep_.empty() || !pulls_.empty() || !snoops_.empty() || !rsp_q_.empty() || !data_q_.empty() ||
-      !req_q_.empty() || !timed_.empty() || !blocked_.empty() || !delayed_.empty())
+      !req_q_.empty() || !timed_.empty() || !blocked_.empty() || !delayed_.empty() || !follows_.empty())
     return false;
   for (const Request &r : requests_)
     if (r.busy && !r.abandoned) return false;
@@ -248,6 +255,8 @@ void HostModel::link_lost(uint64_t cycle) {
   blocked_.clear();
   delayed_.clear();
   held_.clear();
+  follows_.clear();
+  req_grants_ = 0;
   sweep_.clear();
   recent_.clear();
   recent_next_ = 0;
@@ -374,6 +383,22 @@ void HostModel::release_answers(uint64_t at) {
   held_.clear();
 }
 
+bool HostModel::release_follow(uint64_t line_addr, uint64_t at) {
+  for (auto it = follows_.begin(); it != follows_.end(); ++it) {
+    const Request &r = requests_[it->cqid];
+    if (!r.busy || r.gen != it->gen || r.line != line_addr) continue;
+    timed_.push({at, it->cqid, it->gen, it->event});
+    follows_.erase(it);
+    return true;
+  }
+  return false;
+}
+
+void HostModel::release_follows(uint64_t at) {
+  for (const Timed &t : follows_) timed_.push({at, t.cqid, t.gen, t.event});
+  follows_.clear();
+}
+
 bool HostModel::release_answer(uint64_t line_addr, uint64_t at) {
   for (auto it = held_.begin(); it != held_.end(); ++it) {
     const Request &r = requests_[it->first];
@@ -397,7 +422,7 @@ void HostModel::note(uint64_t cycle, Link channel, uint32_t opcode, uint32_t id,
 bool HostModel::answer_read(uint32_t cqid, uint64_t cycle) {
   Request &r = requests_[cqid];
   LineInfo &li = info(r.line);
-  if (li.snoop || li.pull) return false;
+  if ((li.snoop && !knobs.answer_behind_snoop) || li.pull) return false;
 
   const bool err = rng_.chance(knobs.go_err);
   const double u = rng_.unit();
@@ -441,7 +466,8 @@ bool HostModel::answer_read(uint32_t cqid, uint64_t cycle) {
 bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
   Request &r = requests_[cqid];
   LineInfo &li = info(r.line);
-  if (li.pull || (li.snoop && !(knobs.pull_behind_snoop && is_evict(r.op)))) return false;
+  if (li.pull || (li.snoop && !knobs.answer_behind_snoop && !(knobs.pull_behind_snoop && is_evict(r.op))))
+    return false;
 
   const bool err = rng_.chance(knobs.wr_err);
   r.answered = true;
@@ -482,7 +508,7 @@ bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
           r.remaining = 2;
           r.pull_error = true;
           queue_rsp(iny::h2d_rsp::ExtCmp, cqid, iny::go_state::I, 0);
-          schedule(cycle + rng_.range(1, 16), cqid, EV_PULL);
+          follow(cycle + rng_.range(1, 16), cqid, EV_PULL);
         } else {
           queue_pull(iny::h2d_rsp::GO_ERR_WritePull, cqid, false);
         }
@@ -490,10 +516,10 @@ bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
         r.remaining = 2;
         if (rng_.chance(knobs.extcmp_first)) {
           queue_rsp(iny::h2d_rsp::ExtCmp, cqid, iny::go_state::I, 0);
-          schedule(cycle + rng_.range(1, 16), cqid, EV_PULL);
+          follow(cycle + rng_.range(1, 16), cqid, EV_PULL);
         } else {
           queue_pull(iny::h2d_rsp::Fast_GO_WritePull, cqid, false);
-          schedule(cycle + rng_.range(1, latency(true) / 2 + 1), cqid, EV_EXTCMP);
+          follow(cycle + rng_.range(1, latency(true) / 2 + 1), cqid, EV_EXTCMP);
         }
       }
       break;
@@ -725,7 +751,7 @@ void HostModel::release(uint32_t cqid) {
 }
 
 // SNOOPS
-bool HostModel::snoop(uint64_t line_addr, uint32_t opcode, bool behind_pull) {
+bool HostModel::snoop(uint64_t line_addr, uint32_t opcode, bool behind_pull, uint64_t not_before) {
   LineInfo &li = info(line_addr);
   if (li.snoop || (li.pull && !behind_pull)) return false;
   const uint32_t uqid = new_uqid();
@@ -735,7 +761,7 @@ bool HostModel::snoop(uint64_t line_addr, uint32_t opcode, bool behind_pull) {
   s.measured = snoops_enabled;
   snoops_[uqid] = s;
   li.snoop = uqid;
-  req_q_.push_back({uqid, opcode, line_addr, rsp_queued_});
+  req_q_.push_back({uqid, opcode, line_addr, rsp_queued_, false, not_before});
   ++stats.snoops;
   return true;
 }
@@ -899,8 +925,7 @@ void HostModel::on_d2h_data(uint32_t uqid, const uint8_t *data, uint64_t be, boo
                     uqid, static_cast<unsigned long long>(be));
     if (!bogus && !p.discard) apply(p.line, data, be);
     Request &r = requests_[p.cqid];
-    if (p.follow_go_i && r.busy && r.gen == p.gen)
-      schedule(cycle + rng_.range(1, 8), p.cqid, EV_GO_I);
+    if (p.follow_go_i && r.busy && r.gen == p.gen) follow(cycle + rng_.range(1, 8), p.cqid, EV_GO_I);
     return;
   }
 
@@ -1299,8 +1324,8 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
     req_q_.front().held = true;
     ++stats.held_by_rule;
   }
-  if (!req_shown_ && !req_q_.empty() && h2d_req_credits_ > 0 &&
-      rsp_accepted_ >= req_q_.front().barrier && !rng_.chance(knobs.h2d_req_stall))
+  if (!req_shown_ && !req_q_.empty() && h2d_req_credits_ > 0 && rsp_accepted_ >= req_q_.front().barrier &&
+      cycle >= req_q_.front().not_before && !rng_.chance(knobs.h2d_req_stall))
     req_shown_ = true;
   t.h2d_req_valid = req_shown_;
   if (req_shown_) {
@@ -1317,7 +1342,13 @@ void HostModel::drive(uint64_t cycle, bool in_reset) {
   std::sort(req_return_.begin(), req_return_.end());
   std::sort(rsp_return_.begin(), rsp_return_.end());
   std::sort(data_return_.begin(), data_return_.end());
-  t.d2h_req_credit_return = knobs.hold_req_credits ? 0 : due(req_return_, 2);
+  if (knobs.hold_req_credits) {
+    const int granted = due(req_return_, std::min(2, req_grants_));
+    req_grants_ -= granted;
+    t.d2h_req_credit_return = granted;
+  } else {
+    t.d2h_req_credit_return = due(req_return_, 2);
+  }
   t.d2h_rsp_credit_return = knobs.hold_rsp_credits ? 0 : due(rsp_return_, 1);
   t.d2h_data_credit_return = due(data_return_, 1);
 }

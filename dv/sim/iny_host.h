@@ -64,6 +64,8 @@ struct HostKnobs {
   int go_delay = -1;              // fixed cycles from the answer to the GO, negative draws the jitter
   int data_delay = -1;            // same for the H2D Data
   bool pull_behind_snoop = false; // answer an evict while a snoop of its line is still open
+  bool answer_behind_snoop = false;  // answer any request while a snoop of its line is still open
+  bool hold_follow = false;       // the second H2D Rsp of a write answer waits for release_follow()
 };
 
 // H2D message faults. A fault catches one message class (an H2D Rsp opcode, or H2D Data), for GO
@@ -141,7 +143,7 @@ class HostModel {
 
   void give_credits(uint64_t cycle);
   void snoop_all_held();                // SnpInv every line the snoop filter holds
-  bool snoop(uint64_t line, uint32_t opcode, bool behind_pull = false);
+  bool snoop(uint64_t line, uint32_t opcode, bool behind_pull = false, uint64_t not_before = 0);
 
   // snoop latency bounds, from what the ports showed
   std::vector<iny::SnoopVerdict> judge_snoops() const;
@@ -157,6 +159,10 @@ class HostModel {
   int d2h_req_credits() const { return d2h_req_credits_; }
   int credits_owed_to_block() const { return static_cast<int>(req_return_.size()); }
   void hold_h2d_rsp(uint64_t until) { rsp_hold_until_ = until; }
+  void grant_req_credits(int count) { req_grants_ += count; }  // handed back one or two a cycle under the hold
+  bool release_follow(uint64_t line, uint64_t at);           // the held second answer of one line
+  void release_follows(uint64_t at);
+  int held_follows() const { return static_cast<int>(follows_.size()); }
   std::vector<LinkEvent> events;
   bool record = false;
 
@@ -265,6 +271,7 @@ class HostModel {
     uint64_t line;
     uint64_t barrier;             // H2D Rsp sequence that must be accepted first
     bool held = false;
+    uint64_t not_before = 0;      // first cycle it may be shown
   };
 
   uint64_t latency(bool write);
@@ -289,6 +296,7 @@ class HostModel {
   void sweep_step();
   void note_recent(uint64_t line, uint64_t cycle);
   void end_trip(uint64_t gen);
+  void follow(uint64_t at, uint32_t cqid, Event event);
 
   void on_d2h_req(uint32_t opcode, uint32_t cqid, uint64_t line, uint64_t cycle);
   void on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle);
@@ -330,6 +338,8 @@ class HostModel {
   std::deque<Timed> blocked_;
   std::deque<std::pair<uint32_t, uint64_t>> held_;  // cqid, gen
   uint64_t rsp_hold_until_ = 0;
+  int req_grants_ = 0;
+  std::deque<Timed> follows_;     // second answers held under hold_follow
   std::deque<uint64_t> sweep_;    // lines still to snoop at the end
   std::vector<std::pair<uint64_t, uint64_t>> recent_;  // line, cycle
   size_t recent_next_ = 0;
