@@ -52,8 +52,9 @@ model-checking runs of ``make rumur``.
      - CAM hits carried in S2 and S3 drop trackers that retire in flight, S3
        reads the live tracker flags, and an operation whose tracker retired
        in the window replays at once.
-     - Top-level ``tracker_retire_window``. Tag unit tests
-       ``r2_retire_window_read_s1`` to ``_s3`` and
+     - Top-level ``tracker_retire_window``, and ``tracker_window_reuse_1``
+       with the retiring tracker taken again for another line. Tag unit
+       tests ``r2_retire_window_read_s1`` to ``_s3`` and
        ``r2_retire_window_snoop_s1`` to ``_s3``. The bound checker asserts
        that no operation parks on a free tracker. ``make rumur`` shows the
        fault with the fix removed.
@@ -79,9 +80,11 @@ model-checking runs of ``make rumur``.
      - ``cancel_unissued_evict`` holds the D2H Req credits at zero and
        reaches the cancel (RspIFwdM with the dirty data and no DirtyEvict),
        dirty and clean. ``evict_issue_vs_snoop_cycle`` checks that exactly
-       one real copy of the dirty data reaches the host. ``make rumur``
-       shows both faults (no cancel, and cancel in the issue cycle) with
-       the fixes removed.
+       one real copy of the dirty data reaches the host.
+       ``tracker_window_issue_evict_1`` and ``_2`` land the snoop in every
+       cycle from 12 before to 8 after the issue and reach both the cancel
+       and the issued evict. ``make rumur`` shows both faults (no cancel,
+       and cancel in the issue cycle) with the fixes removed.
    * - R5
      - A partial write misses and its RdOwn is outstanding. The whole-cache
        flush sweeps past the set, finds no busy write tracker and sends

@@ -520,6 +520,111 @@ and check every address and data word at the host.
        and the weak and strong data reach host memory.
      - Resource rules, CQID map, Allocation disabled
 
+Windows around tracker events
+-----------------------------
+
+A tag bank decides a snoop or an AXI operation on the flags of the tracker its
+line matched, and those flags change as the tracker issues its request, takes
+an answer, commits a pull, retires, times out or is aborted. These tests put a
+snoop of line X, an AXI operation of X, or both, in every cycle around one
+such event of the tracker that holds X, all four banks in turn.
+
+The event is placed from the ports. The host holds D2H Req credits at zero
+and hands back one or two in a planned cycle, holds an answer and releases it
+for a planned cycle on H2D Rsp, alone or beside the GO of another read on the
+other lane, or keeps a second answer (the GO-I after a WritePull, the ExtCmp
+or Fast_GO_WritePull that follows the first) until its cycle. A snoop is
+queued at the host ahead of every H2D Rsp of the round and shown in its
+cycle, so it may come before or after the answer under the port ordering
+rule. A calibration round without stimulus measures each delay from a
+planned cycle to the event.
+
+Offsets are counted at the ports, from the transfer of the event's message to
+the H2D Req of the snoop or the address handshake of the AXI operation, and
+run from 12 cycles before to 8 after. A snoop is looked up about six cycles
+after its H2D Req, so the early offsets put its decision ahead of the event.
+For a timeout the event is the SLVERR of the operation that waited, which
+comes about ten cycles after the timeout itself, so those offsets start at
+20 before. Each test prints the rounds that reached every offset and fails
+when one is missing after up to six more rounds aimed at it and next to it.
+The block keeps a snoop decision and the issue, pull commit or timeout of the
+same write tracker out of one cycle, so a snoop decided on that cycle moves
+the event one or two cycles later. Such a round is counted as moved, at the
+offset it was aimed at. A request that a snoop cancels is counted at its
+planned cycle.
+
+The scoreboard checks every message, every Bogus bit, every AXI answer and
+the host memory image. Each round also checks that every operation is
+answered, with SLVERR exactly where the specification fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``tracker_window_issue_evict_1``, ``_2``
+     - The D2H Req of a DirtyEvict, CleanEvict and CleanEvictNoData ahead of
+       a strong, weak or flush write of X, on lane 0 alone or beside a
+       younger request, and on lane 1 behind an older read or CLFlush.
+       Snoops before the issue cancel the evict.
+     - Snoops, Bogus, Two-lane channels
+   * - ``tracker_window_issue_write_1``
+     - The same for the WrInv, ItoMWr, WOWrInv and WOWrInvF of a strong or
+       weak write of X.
+     - Snoops, Where requests meet
+   * - ``tracker_window_answer_evict_1``, ``_2``
+     - GO_WritePull and GO_ERR_WritePull of a DirtyEvict, GO_WritePull and
+       GO_WritePull_Drop of a CleanEvict, the GO-I of a CleanEvictNoData and
+       of a CLFlush, on either H2D Rsp lane, and for each the later of the
+       message and the pull data.
+     - Bogus, Pulls and D2H Data
+   * - ``tracker_window_answer_strong_1``
+     - Every answer of an ItoMWr and a WrInv: GO_WritePull,
+       GO_ERR_WritePull, and WritePull followed by GO-I or GO-Err. The write
+       of X fails exactly on an error answer.
+     - Legal answers, Completion points
+   * - ``tracker_window_answer_weak_1``
+     - Fast_GO_WritePull and ExtCmp in both orders and GO_ERR_WritePull
+       before or after ExtCmp, for WOWrInv and WOWrInvF.
+     - Legal answers, Completion points
+   * - ``tracker_window_reuse_1``
+     - The last answer of a DirtyEvict, CleanEvictNoData, ItoMWr or WOWrInvF
+       while 75 strong writes hold the other write trackers and a strong
+       write of another line, in the bank of X or in another, waits for a
+       tracker, so the one X frees is taken again a few cycles after it
+       retires. Which tracker is taken cannot be seen at the ports.
+     - CQID map, Where requests meet
+   * - ``tracker_window_timeout_evict_1``
+     - At TIMEOUT_TICK 16, the timeout of an issued DirtyEvict, of a
+       DirtyEvict held back by credits with a strong, weak or flush write
+       parked on it, and of a CleanEvictNoData. Each operation of X fails
+       and one TIMEOUT is logged, or, when the snoop cancels the evict
+       first, neither. Pushes on three phases of the tick keep the timeout
+       on one tick.
+     - Timeouts
+   * - ``tracker_window_timeout_1``
+     - The same for an ItoMWr, a WOWrInvF, a CLFlush, a RdAny and a RdOwn.
+     - Timeouts
+   * - ``tracker_window_link_1``
+     - link_up falling while a DirtyEvict, an ItoMWr or a RdAny waits for
+       its answer, or 0 to 4 cycles after the GO_WritePull of a DirtyEvict
+       or the Fast_GO_WritePull of a WOWrInvF. Snoops reach the cycle before
+       the fall and AXI operations the cycle itself. Operations of X that
+       waited on an unanswered tracker fail.
+     - Reset and link recovery
+   * - ``tracker_window_read_1``
+     - A RdAny (every GO state) and a RdShared (GO-S, GO-I, GO-Err): the GO
+       on either lane, the H2D Data from 6 cycles before to 8 after it, and
+       the install, seen as the R of the read. The read fails exactly on
+       GO-Err.
+     - GO on a read, Snoops
+   * - ``tracker_window_own_1``
+     - The same for the RdOwn and RdOwnNoData of partial and full ownership
+       writes (GO-E, GO-M, GO-Err), the install seen as the B.
+     - GO on a read, Snoops
+
 Tag pipeline unit tests
 =======================
 
