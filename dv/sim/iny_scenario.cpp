@@ -20,7 +20,7 @@
 #include "iny_round_directed.h"
 #include "iny_snoop_class_directed.h"
 #include "iny_traffic.h"
-#include "iny_window_directed.h"
+#include "iny_sweep_directed.h"
 
 namespace {
 
@@ -577,7 +577,7 @@ void setup_snoop_class_only(Context &, Bench &b) { setup_snoop_class(b); }
 
 void setup_snoop_rsp_credits_only(Context &, Bench &b) { setup_snoop_rsp_credits(b); }
 
-void setup_window_only(Context &, Bench &b) { setup_window_directed(b); }
+void setup_sweep_only(Context &, Bench &b) { setup_sweep_directed(b); }
 
 std::function<bool(Context &, Bench &)> directed(bool (*body)(Bench &, Rng &)) {
   return [body](Context &ctx, Bench &b) { return body(b, ctx.rng); };
@@ -785,27 +785,27 @@ const std::vector<Scenario> &scenarios() {
       {"snoop_rsp_credits", "snoops with D2H Rsp credits withheld, then ready low, then both random", 0, 0.0,
        nullptr, setup_snoop_rsp_credits_only, directed(body_snoop_rsp_credits)},
       {"tracker_window_issue_evict", "snoops and AXI operations around the D2H Req of an evict, on either lane", 0,
-       0.0, nullptr, setup_window_only, directed(body_tracker_window_issue_evict)},
+       0.0, nullptr, setup_sweep_only, directed(body_tracker_window_issue_evict)},
       {"tracker_window_issue_write", "snoops and AXI operations around the D2H Req of a write, on either lane", 0,
-       0.0, nullptr, setup_window_only, directed(body_tracker_window_issue_write)},
+       0.0, nullptr, setup_sweep_only, directed(body_tracker_window_issue_write)},
       {"tracker_window_answer_evict", "snoops and AXI operations around each answer to an evict or a CLFlush", 0,
-       0.0, nullptr, setup_window_only, directed(body_tracker_window_answer_evict)},
+       0.0, nullptr, setup_sweep_only, directed(body_tracker_window_answer_evict)},
       {"tracker_window_answer_strong", "snoops and AXI operations around each answer to a WrInv or an ItoMWr", 0,
-       0.0, nullptr, setup_window_only, directed(body_tracker_window_answer_strong)},
+       0.0, nullptr, setup_sweep_only, directed(body_tracker_window_answer_strong)},
       {"tracker_window_answer_weak", "snoops and AXI operations around each answer to a WOWrInv or a WOWrInvF", 0,
-       0.0, nullptr, setup_window_only, directed(body_tracker_window_answer_weak)},
+       0.0, nullptr, setup_sweep_only, directed(body_tracker_window_answer_weak)},
       {"tracker_window_reuse", "snoops and AXI operations around a write tracker retiring and taken again", 0, 0.0,
-       nullptr, setup_window_only, directed(body_tracker_window_reuse)},
+       nullptr, setup_sweep_only, directed(body_tracker_window_reuse)},
       {"tracker_window_timeout_evict", "snoops and AXI operations around the timeout of an evict", 0, 0.0, nullptr,
-       setup_window_only, directed(body_tracker_window_timeout_evict)},
+       setup_sweep_only, directed(body_tracker_window_timeout_evict)},
       {"tracker_window_timeout", "snoops and AXI operations around the timeout of a write, CLFlush or read", 0, 0.0,
-       nullptr, setup_window_only, directed(body_tracker_window_timeout)},
+       nullptr, setup_sweep_only, directed(body_tracker_window_timeout)},
       {"tracker_window_link", "snoops and AXI operations just ahead of a link-down with a tracker held", 0, 0.0,
-       nullptr, setup_window_only, directed(body_tracker_window_link)},
+       nullptr, setup_sweep_only, directed(body_tracker_window_link)},
       {"tracker_window_read", "snoops and AXI operations around the GO, data and install of a RdAny or RdShared", 0,
-       0.0, nullptr, setup_window_only, directed(body_tracker_window_read)},
+       0.0, nullptr, setup_sweep_only, directed(body_tracker_window_read)},
       {"tracker_window_own", "snoops and AXI operations around the GO, data and install of a RdOwn or RdOwnNoData",
-       0, 0.0, nullptr, setup_window_only, directed(body_tracker_window_own)},
+       0, 0.0, nullptr, setup_sweep_only, directed(body_tracker_window_own)},
   };
   return table;
 }

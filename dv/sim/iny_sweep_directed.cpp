@@ -1,4 +1,4 @@
-#include "iny_window_directed.h"
+#include "iny_sweep_directed.h"
 
 #include <algorithm>
 #include <deque>
@@ -1269,7 +1269,7 @@ bool timeout_sweep(Bench &b, Rng &rng, const char *name, uint64_t group, size_t 
 }  // namespace
 
 // SETUP
-void setup_window_directed(Bench &b) {
+void setup_sweep_directed(Bench &b) {
   HostKnobs &k = b.host.knobs;
   if (k.lat_ns < 0) k.lat_ns = 30.0;
   k.go_i = 0.0;
