@@ -290,6 +290,29 @@ package iny_pkg;
     burst_t burst;
   } wr_alloc_t;
 
+  // TRACKER CHANGES SEEN BY THE BANK S3
+  // The bank reads a tracker's flags in S2 and corrects them in S3 with what changed on the edge in between,
+  // sent registered by the unit that owns the tracker.
+  typedef struct packed {
+    logic [1:0] go_valid;  // H2D Rsp lanes of the bank
+    rd_trk_t [1:0] go_idx;
+    logic data_valid;
+    rd_trk_t data_idx;
+    logic tick;
+    logic link_abort;
+  } rt_change_t;
+
+  typedef struct packed {
+    logic issue_valid;  // request taken by the D2H scheduler
+    wr_trk_t issue_idx;
+    logic commit_valid;  // pull committed
+    wr_trk_t commit_idx;
+    logic orphan_valid;
+    wr_trk_t orphan_idx;
+    logic [1:0] retire_valid;  // retire lanes of the current cycle, lane l for the trackers l modulo 2
+    wr_trk_t [1:0] retire_idx;
+  } wt_change_t;
+
   // SNOOP OPERATIONS AND DECISIONS
   typedef struct packed {
     snp_trk_t snp_trk;
@@ -445,6 +468,16 @@ package iny_pkg;
 
   function automatic cqid_t wr_cqid(wr_cqid_t wr_cqid_idx);
     return cqid_t'(CqidWrBase) + cqid_t'(wr_cqid_idx);
+  endfunction
+
+  function automatic logic evict_opcode(d2h_req_op_e opcode);
+    return (opcode == D2H_DIRTY_EVICT) || (opcode == D2H_CLEAN_EVICT) || (opcode == D2H_CLEAN_EVICT_NO_DATA);
+  endfunction
+
+  // A read tracker times out on the tick that finds it at the age limit and still waiting for a GO or its data.
+  // The tracker unit and the bank S3 both take the orphaned flag from this.
+  function automatic logic rt_times_out(logic tick, logic link_abort, logic at_limit, logic go, logic data_done);
+    return tick && !link_abort && at_limit && !(go && data_done);
   endfunction
 
   // One-hot grant over all AXI IDs to the ID it selects.

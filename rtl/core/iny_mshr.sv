@@ -47,6 +47,8 @@ module iny_mshr
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_shared_only;
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_own;
   logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_orphaned;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_at_limit;
+  logic       [NumBanks-1:0][RdTrkPerBank-1:0] bank_data_done;
   logic       [NumBanks-1:0]                   bank_err_valid;
   err_event_t                                  bank_err            [NumBanks];
   logic       [NumBanks-1:0]                   bank_err_grant;
@@ -79,6 +81,9 @@ module iny_mshr
         .shared_only   (bank_shared_only[b]),
         .own           (bank_own[b]),
         .orphaned      (bank_orphaned[b]),
+        .at_limit      (bank_at_limit[b]),
+        .data_done     (bank_data_done[b]),
+        .change        (rt.change[b]),
         .free_valid    (bank_free_valid[b]),
         .alloc_valid   (rt.alloc_valid[b]),
         .alloc         (rt.alloc[b]),
@@ -113,10 +118,12 @@ module iny_mshr
   assign rt.free_valid         = bank_free_valid;
   assign h2d_rt.alloc_valid    = rt.alloc_valid;
 
-  // LIVE FLAGS
+  // TRACKER FLAGS
   assign rt.busy               = bank_busy;
   assign rt.go_received        = bank_go_received;
   assign rt.orphaned           = bank_orphaned;
+  assign rt.at_limit           = bank_at_limit;
+  assign rt.data_done          = bank_data_done;
   assign h2d_rt.busy           = bank_busy;
   assign h2d_rt.go_received    = bank_go_received;
   assign h2d_rt.data_received  = bank_data_received;

@@ -16,13 +16,16 @@ module iny_mshr_bank
     output rd_trk_t    match_idx,
 
     // tracker flags
-    output logic [RdTrkPerBank-1:0] busy,
-    output logic [RdTrkPerBank-1:0] go_received,
-    output logic [RdTrkPerBank-1:0] data_received,
-    output logic [RdTrkPerBank-1:0] expect_no_data,
-    output logic [RdTrkPerBank-1:0] shared_only,
-    output logic [RdTrkPerBank-1:0] own,
-    output logic [RdTrkPerBank-1:0] orphaned,
+    output logic       [RdTrkPerBank-1:0] busy,
+    output logic       [RdTrkPerBank-1:0] go_received,
+    output logic       [RdTrkPerBank-1:0] data_received,
+    output logic       [RdTrkPerBank-1:0] expect_no_data,
+    output logic       [RdTrkPerBank-1:0] shared_only,
+    output logic       [RdTrkPerBank-1:0] own,
+    output logic       [RdTrkPerBank-1:0] orphaned,
+    output logic       [RdTrkPerBank-1:0] at_limit,        // the next tick times it out unless its messages are in
+    output logic       [RdTrkPerBank-1:0] data_done,
+    output rt_change_t                    change,          // registered, for the bank S3
 
     // allocation
     output logic      free_valid,
@@ -151,10 +154,14 @@ module iny_mshr_bank
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      age_step[i]    = age_tick && waiting[i] && (age_q[i] != age_t'(AgeLimit));
-      timeout_now[i] = age_tick && waiting[i] && (age_q[i] == age_t'(AgeLimit));
+      at_limit[i] = busy_q[i] && !orphaned_q[i] && !queued_q[i] && (age_q[i] == age_t'(AgeLimit));
+      age_step[i] = age_tick && waiting[i] && (age_q[i] != age_t'(AgeLimit));
+      timeout_now[i] =
+          rt_times_out(age_tick, abort, at_limit[i], go_q[i] || go_applied[i], data_done[i] || data_applied[i]);
     end
   end
+
+  assign data_done = data_q | no_data_q;
 
   assign timeout_taken = install_taken && read_timeout;
 
@@ -234,6 +241,42 @@ module iny_mshr_bank
   assign shared_only    = shared_q;
   assign own            = own_q;
   assign orphaned       = orphaned_q;
+
+  // CHANGES FOR THE BANK S3
+  logic    [1:0] change_go_valid;
+  rd_trk_t [1:0] change_go_idx;
+  logic          change_data_valid;
+  rd_trk_t       change_data_idx;
+  logic          change_tick;
+  logic          change_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_go_valid   <= '0;
+      change_data_valid <= 1'b0;
+      change_tick       <= 1'b0;
+      change_abort      <= 1'b0;
+    end else begin
+      change_go_valid   <= rsp_valid;
+      change_data_valid <= data_valid;
+      change_tick       <= age_tick;
+      change_abort      <= abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    change_go_idx   <= {rsp_idx[1], rsp_idx[0]};
+    change_data_idx <= data_idx;
+  end
+
+  assign change = '{
+          go_valid: change_go_valid,
+          go_idx: change_go_idx,
+          data_valid: change_data_valid,
+          data_idx: change_data_idx,
+          tick: change_tick,
+          link_abort: change_abort
+      };
 
   // FREE LIST
   // The list is filled with every index after reset, one per cycle, so nothing is free until then.

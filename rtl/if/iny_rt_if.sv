@@ -1,4 +1,4 @@
-// Bank pipeline to read trackers: lookup, live flags, allocation, installs.
+// Bank pipeline to read trackers: lookup, flags, allocation, installs.
 interface iny_rt_if;
   import iny_pkg::*;
 
@@ -8,10 +8,13 @@ interface iny_rt_if;
   logic [NumBanks-1:0] match_valid;
   rd_trk_t match_idx[NumBanks];
 
-  // live flags, indexed by CQID[7:0]
+  // tracker flags, indexed by CQID[7:0]
   logic [NumRdTrk-1:0] busy;
   logic [NumRdTrk-1:0] go_received;
   logic [NumRdTrk-1:0] orphaned;  // timed out, busy until its late GO
+  logic [NumRdTrk-1:0] at_limit;  // busy, waiting and at the age limit: the next tick times it out
+  logic [NumRdTrk-1:0] data_done;  // H2D Data in, or none expected
+  rt_change_t change[NumBanks];  // registered changes for the S3 correction of the flags read in S2
 
   // S3 allocation of the tracker the read-tracker unit has ready
   logic [NumBanks-1:0] free_valid;
@@ -33,6 +36,9 @@ interface iny_rt_if;
       input busy,
       input go_received,
       input orphaned,
+      input at_limit,
+      input data_done,
+      input change,
       input free_valid,
       output alloc_valid,
       output alloc,
@@ -50,6 +56,9 @@ interface iny_rt_if;
       output busy,
       output go_received,
       output orphaned,
+      output at_limit,
+      output data_done,
+      output change,
       output free_valid,
       input alloc_valid,
       input alloc,
