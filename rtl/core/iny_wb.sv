@@ -214,6 +214,27 @@ module iny_wb
   assign h2d_wt.busy       = busy;
   assign h2d_wt.expect_rsp = req_issued;
 
+  // CHANGES FOR THE BANKS
+  logic          pull_commit;
+  wr_trk_t       commit_idx;
+  logic          issued_valid;
+  wr_trk_t       issued_idx;
+  logic    [1:0] retire_lane_valid;
+  logic          orphan_valid;
+  wr_trk_t       orphan_idx;
+
+  assign events.pull = pull_commit;
+  assign wt.change = '{
+          issue_valid: issued_valid,
+          issue_idx: issued_idx,
+          commit_valid: pull_commit,
+          commit_idx: commit_idx,
+          orphan_valid: orphan_valid,
+          orphan_idx: orphan_idx,
+          retire_valid: retire_lane_valid,
+          retire_idx: {lane_rd_idx[1], lane_rd_idx[0]}
+      };
+
   // REQUEST ISSUE AND DATA READS
   logic     [NumWrCqid-1:0] cqid_free;
   logic     [          1:0] release_valid;
@@ -248,7 +269,10 @@ module iny_wb
       .data_left     (data_left),
       .fwd_take      (fwd_take),
       .pull_take     (pull_take),
-      .pull_commit   (events.pull),
+      .pull_commit   (pull_commit),
+      .commit_idx    (commit_idx),
+      .issued_valid  (issued_valid),
+      .issued_idx    (issued_idx),
       .buf_wr_valid  (wtbuf.valid),
       .buf_wr_idx    (wtbuf.idx),
       .buf_wr_data   (wtbuf.data),
@@ -275,40 +299,43 @@ module iny_wb
   assign h2d_wt.release_cqid  = release_cqid;
 
   iny_wb_retire u_retire (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .abort          (abort),
-      .link_active    (csr.link_active),
-      .lane_rd_valid  (lane_rd_valid),
-      .lane_rd_idx    (lane_rd_idx),
-      .lane_line      (lane_line),
-      .lane_port      (lane_port),
-      .lane_burst     (lane_burst),
-      .bind_valid     (h2d_wt.bind_valid),
-      .bind_idx       (h2d_wt.bind_idx),
-      .bind_cqid      (h2d_wt.bind_cqid),
-      .done           (done),
-      .dirty_lost     (dirty_lost),
-      .timeout_ready  (timeout_ready),
-      .bound          (req_issued),
-      .orphaned       (orphaned),
-      .complete       (complete),
-      .error          (error),
-      .weak_write     (weak_write),
-      .retire         (retire),
-      .orphan_take    (orphan_take),
-      .weak_retire    (weak_retire),
-      .release_valid  (release_valid),
-      .release_cqid   (release_cqid),
-      .answer_log     (answer_log),
-      .answer_class   (answer_class),
-      .answer_cqid    (h2d_wt.rsp_cqid),
-      .answer_line    (answer_line),
-      .answer_log_drop(answer_log_drop),
-      .cmpl_valid     (cmpl_valid),
-      .cmpl           (cmpl_out),
-      .err_valid      (events.err_valid[ErrLane]),
-      .err            (events.err[ErrLane])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .link_active      (csr.link_active),
+      .lane_rd_valid    (lane_rd_valid),
+      .lane_rd_idx      (lane_rd_idx),
+      .lane_line        (lane_line),
+      .lane_port        (lane_port),
+      .lane_burst       (lane_burst),
+      .bind_valid       (h2d_wt.bind_valid),
+      .bind_idx         (h2d_wt.bind_idx),
+      .bind_cqid        (h2d_wt.bind_cqid),
+      .done             (done),
+      .dirty_lost       (dirty_lost),
+      .timeout_ready    (timeout_ready),
+      .bound            (req_issued),
+      .orphaned         (orphaned),
+      .complete         (complete),
+      .error            (error),
+      .weak_write       (weak_write),
+      .retire           (retire),
+      .orphan_take      (orphan_take),
+      .weak_retire      (weak_retire),
+      .retire_lane_valid(retire_lane_valid),
+      .orphan_valid     (orphan_valid),
+      .orphan_idx       (orphan_idx),
+      .release_valid    (release_valid),
+      .release_cqid     (release_cqid),
+      .answer_log       (answer_log),
+      .answer_class     (answer_class),
+      .answer_cqid      (h2d_wt.rsp_cqid),
+      .answer_line      (answer_line),
+      .answer_log_drop  (answer_log_drop),
+      .cmpl_valid       (cmpl_valid),
+      .cmpl             (cmpl_out),
+      .err_valid        (events.err_valid[ErrLane]),
+      .err              (events.err[ErrLane])
   );
 
 endmodule

@@ -101,7 +101,7 @@ module iny_wb_entry
   endfunction
 
   function automatic logic is_evict_op(d2h_req_op_e opcode);
-    return (opcode == D2H_DIRTY_EVICT) || (opcode == D2H_CLEAN_EVICT) || (opcode == D2H_CLEAN_EVICT_NO_DATA);
+    return evict_opcode(opcode);
   endfunction
 
   function automatic answer_t decode_answer(d2h_req_op_e opcode, phase_t phase, h2d_rsp_op_e msg,

@@ -31,14 +31,17 @@ module iny_wb_issue
     output logic     [NumWrCqid-1:0] cqid_free,
 
     // buffer reads for snoops and pulls
-    input  logic  [NumWrTrk-1:0] fwd_ready,
-    input  logic  [NumWrTrk-1:0] pull_ready,
-    input  uqid_t                pull_uqid  [NumWrTrk],
-    input  uqid_t                fwd_uqid   [NumWrTrk],
-    input  logic  [NumWrTrk-1:0] data_left,
-    output logic  [NumWrTrk-1:0] fwd_take,
-    output logic  [NumWrTrk-1:0] pull_take,
-    output logic                 pull_commit,
+    input  logic    [NumWrTrk-1:0] fwd_ready,
+    input  logic    [NumWrTrk-1:0] pull_ready,
+    input  uqid_t                  pull_uqid   [NumWrTrk],
+    input  uqid_t                  fwd_uqid    [NumWrTrk],
+    input  logic    [NumWrTrk-1:0] data_left,
+    output logic    [NumWrTrk-1:0] fwd_take,
+    output logic    [NumWrTrk-1:0] pull_take,
+    output logic                   pull_commit,             // registered, with the index below
+    output wr_trk_t                commit_idx,
+    output logic                   issued_valid,            // registered: the request taken in the cycle before
+    output wr_trk_t                issued_idx,
 
     // buffer writes from the data banks
     input logic       buf_wr_valid,
@@ -241,6 +244,20 @@ module iny_wb_issue
       rd_uqid_q  <= use_fwd ? fwd_uqid[read_idx] : pull_uqid[read_idx];
       rd_bogus_q <= !use_fwd && data_left[read_idx];
     end
+  end
+
+  // CHANGES FOR THE BANKS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_valid <= 1'b0;
+    end else begin
+      issued_valid <= take && offer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_idx <= offer_idx;
+    commit_idx <= read_idx;
   end
 
   // DATA BUFFER

@@ -30,6 +30,11 @@ module iny_wb_retire
     output logic [NumWrTrk-1:0] orphan_take,
     output logic [         1:0] weak_retire,
 
+    // changes for the bank S3
+    output logic    [1:0] retire_lane_valid,  // lane l retires tracker lane_rd_idx[l] in this cycle
+    output logic          orphan_valid,       // registered: the orphan_take of the cycle before
+    output wr_trk_t       orphan_idx,
+
     // CQID return
     output logic     [1:0] release_valid,
     output wr_cqid_t       release_cqid [2],
@@ -281,6 +286,28 @@ module iny_wb_retire
       pick_abort[lane] <= abort;
     end
   end
+
+  // The banks read the retiring tracker of each lane by index, and the orphaned one a cycle later.
+  logic [NumLanes-1:0] pick_retire_q;
+  logic [NumLanes-1:0] pick_timeout_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_retire_q  <= '0;
+      pick_timeout_q <= '0;
+      orphan_valid   <= 1'b0;
+    end else begin
+      pick_retire_q  <= lane_retire;
+      pick_timeout_q <= lane_take_timeout;
+      orphan_valid   <= (pick_timeout_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    orphan_idx <= pick_timeout_q[1] ? lane_rd_idx[1] : lane_rd_idx[0];
+  end
+
+  assign retire_lane_valid = pick_retire_q;
 
   // flags of the registered pick
   lane_vec_t                lane_pick       [NumLanes];

@@ -1,4 +1,4 @@
-// Bank pipeline to write trackers: lookup, live flags, allocation, snoop actions.
+// Bank pipeline to write trackers: lookup, flags, allocation, snoop actions.
 interface iny_wt_if;
   import iny_pkg::*;
 
@@ -8,7 +8,7 @@ interface iny_wt_if;
   logic [NumBanks-1:0] match_valid;
   wr_trk_t match_idx[NumBanks];
 
-  // live flags
+  // tracker flags
   logic [NumWrTrk-1:0] busy;
   logic [NumWrTrk-1:0] retiring;  // frees this cycle
   logic [NumWrTrk-1:0] is_evict;  // DirtyEvict, CleanEvict or CleanEvictNoData
@@ -17,6 +17,7 @@ interface iny_wt_if;
   logic [NumWrTrk-1:0] pull_committed;
   logic [NumWrTrk-1:0] data_left;
   logic [NumWrTrk-1:0] orphaned;  // timed out, busy until its late message
+  wt_change_t change;  // registered changes for the S3 correction of the flags read in S2
 
   // entries allocated ahead: a write entry that S0 claims and a victim entry that S3 takes, per bank
   logic [NumBanks-1:0] held_write_valid;  // unclaimed write entry in the bank register
@@ -61,6 +62,7 @@ interface iny_wt_if;
       input pull_committed,
       input data_left,
       input orphaned,
+      input change,
       output held_write_valid,
       output held_victim_valid,
       output write_want,
@@ -97,6 +99,7 @@ interface iny_wt_if;
       output pull_committed,
       output data_left,
       output orphaned,
+      output change,
       input held_write_valid,
       input held_victim_valid,
       input write_want,
