@@ -26,6 +26,9 @@ module iny_tag_bank
     input  logic       [RdTrkPerBank-1:0] rt_busy,
     input  logic       [RdTrkPerBank-1:0] rt_go_received,
     input  logic       [RdTrkPerBank-1:0] rt_orphaned,
+    input  logic       [RdTrkPerBank-1:0] rt_at_limit,
+    input  logic       [RdTrkPerBank-1:0] rt_data_done,
+    input  rt_change_t                    rt_change,
     input  logic                          rt_free_valid,
     output logic                          rt_alloc_valid,
     output rd_alloc_t                     rt_alloc,
@@ -48,6 +51,7 @@ module iny_tag_bank
     input  logic       [NumWrTrk-1:0] wt_pull_committed,
     input  logic       [NumWrTrk-1:0] wt_data_left,
     input  logic       [NumWrTrk-1:0] wt_orphaned,
+    input  wt_change_t                wt_change,
     output logic                      wt_held_write_valid,
     output logic                      wt_held_victim_valid,
     output logic                      wt_write_want,
@@ -125,13 +129,20 @@ module iny_tag_bank
   bank_op_t s3_op;
 
   // S2 lookup state
-  tag_row_t s2_tag_row;
-  state_word_t s2_state_word;
   logic s2_tail_valid;
   entry_t s2_tail_entry;
 
-  // S3 lookup results
+  // S3 lookup results and tracker flags
   lookup_t s3;
+  logic wt_new_now;
+  logic wt_new_last;
+  logic wt_match_s3;
+  logic wt_dropped_s3;
+  logic clf_match_s3;
+  logic clf_dropped_s3;
+  rt_flags_t rt_flags;
+  wt_flags_t wt_flags;
+  logic clf_orphaned_s3;
   logic replay_park;
   entry_t replay_park_entry;
   logic replay_free;
@@ -353,68 +364,25 @@ module iny_tag_bank
   assign clf_lookup_line = s1_op.line;
 
   // SAME-SET FORWARDING
-  // Ops of one set run one cycle apart, so the rows read in S0 miss the writes of older ops still in the pipe.
-  // The op in S1 takes the row held from last cycle's S3 and then this cycle's S3 write. The op in S2 takes this
-  // cycle's S3 write. The held state row is the whole word, because a state read on the edge of a write to the
-  // same word returns undefined data.
-  logic s3_row_write;
-  logic held_valid;
-  set_t held_set;
-  logic held_tag_write;
-  tag_row_t held_tag_row;
-  logic held_state_write;
-  state_word_t held_state_word;
-  state_word_t s3_state_word;
-  tag_row_t s1_tag_row;
-  state_word_t s1_state_fwd;
   tag_row_t s2_tag_fwd;
   state_word_t s2_state_fwd;
 
-  assign s3_row_write = state_write || tag_write;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid <= 1'b0;
-    end else begin
-      held_valid <= s3_row_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    held_set         <= s3_op.set;
-    held_tag_write   <= tag_write;
-    held_tag_row     <= tag_wdata;
-    held_state_write <= state_write;
-    held_state_word  <= (s3_state_word & ~state_mask) | (state_data & state_mask);
-  end
-
-  always_comb begin
-    s1_tag_row   = s1_op.set[0] ? tag_rdata[1] : tag_rdata[0];
-    s1_state_fwd = s1_state_word;
-    if (held_valid && held_set == s1_op.set) begin
-      if (held_tag_write) s1_tag_row = held_tag_row;
-      if (held_state_write) s1_state_fwd = held_state_word;
-    end
-    if (s3_row_write && s3_op.set == s1_op.set) begin
-      if (tag_write) s1_tag_row = tag_wdata;
-      if (state_write) s1_state_fwd = (s1_state_fwd & ~state_mask) | (state_data & state_mask);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_tag_row <= s1_tag_row;
-    s2_state_word <= s1_state_fwd;
-    s3_state_word <= s2_state_fwd;
-  end
-
-  always_comb begin
-    s2_tag_fwd   = s2_tag_row;
-    s2_state_fwd = s2_state_word;
-    if (s3_row_write && s3_op.set == s2_op.set) begin
-      if (tag_write) s2_tag_fwd = tag_wdata;
-      if (state_write) s2_state_fwd = (s2_state_fwd & ~state_mask) | (state_data & state_mask);
-    end
-  end
+  iny_tag_rows u_rows (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s1_set       (s1_op.set),
+      .s2_set       (s2_op.set),
+      .s3_set       (s3_op.set),
+      .tag_rdata    (tag_rdata),
+      .s1_state_word(s1_state_word),
+      .state_write  (state_write),
+      .state_mask   (state_mask),
+      .state_data   (state_data),
+      .tag_write    (tag_write),
+      .tag_wdata    (tag_wdata),
+      .s2_tag_row   (s2_tag_fwd),
+      .s2_state_word(s2_state_fwd)
+  );
 
   // S2 COMPARE AND TRACKER REQUESTS
   iny_tag_lookup #(
@@ -455,15 +423,50 @@ module iny_tag_bank
       .link_active     (link_active),
       .flush_hold      (flush_hold),
       .s3              (s3),
-      .s3_tag_may_write(s3_tag_may_write)
+      .s3_tag_may_write(s3_tag_may_write),
+      .wt_new_now      (wt_new_now),
+      .wt_new_last     (wt_new_last)
+  );
+
+  // TRACKER FLAGS
+  iny_tag_flags u_flags (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rt_match_idx      (rt_match_idx),
+      .wt_match_idx      (wt_match_idx),
+      .wt_new_now        (wt_new_now),
+      .wt_new_last       (wt_new_last),
+      .wt_alloc_opcode   (wt_alloc.opcode),
+      .rt_busy           (rt_busy),
+      .rt_go_received    (rt_go_received),
+      .rt_orphaned       (rt_orphaned),
+      .rt_at_limit       (rt_at_limit),
+      .rt_data_done      (rt_data_done),
+      .rt_change         (rt_change),
+      .wt_busy           (wt_busy),
+      .wt_is_evict       (wt_is_evict),
+      .wt_is_dirty       (wt_is_dirty),
+      .wt_req_issued     (wt_req_issued),
+      .wt_pull_committed (wt_pull_committed),
+      .wt_data_left      (wt_data_left),
+      .wt_orphaned       (wt_orphaned),
+      .wt_change         (wt_change),
+      .clf_retiring      (clf_retiring),
+      .clf_orphaned      (clf_orphaned),
+      .wt_snoop_valid    (wt_snoop_valid),
+      .wt_snoop_take_data(wt_snoop_take_data),
+      .wt_snoop_idx      (wt_snoop_idx),
+      .s3                (s3),
+      .wt_match          (wt_match_s3),
+      .wt_dropped        (wt_dropped_s3),
+      .clf_match         (clf_match_s3),
+      .clf_dropped       (clf_dropped_s3),
+      .rt_flags          (rt_flags),
+      .wt_flags          (wt_flags),
+      .clf_orphaned_now  (clf_orphaned_s3)
   );
 
   // S3 DECISION
-
-  logic wt_match_live;
-  logic wt_dropped_live;
-  logic clf_match_live;
-  logic clf_dropped_live;
   logic s3_claim;
   leave_e leave;
   wait_e leave_wait;
@@ -471,10 +474,6 @@ module iny_tag_bank
   logic leave_chain;
   way_vec_t sweep_keep_ways;
 
-  assign wt_match_live = s3.wt_match && !wt_retiring[s3.wt_idx];
-  assign wt_dropped_live = s3.wt_dropped || (s3.wt_match && wt_retiring[s3.wt_idx]);
-  assign clf_match_live = s3.clf_match && !clf_retiring[s3.clf_idx];
-  assign clf_dropped_live = s3.clf_dropped || (s3.clf_match && clf_retiring[s3.clf_idx]);
   assign s3_claim = s3_op.claim && !wt_held_drop;
 
   iny_tag_decide u_decide (
@@ -494,23 +493,23 @@ module iny_tag_bank
       .evict_line        (s3.evict_line),
       .rt_match          (s3.rt_match),
       .rt_idx            (s3.rt_idx),
-      .rt_busy           (rt_busy[s3.rt_idx]),
-      .rt_go_received    (rt_go_received[s3.rt_idx]),
-      .rt_orphaned       (rt_orphaned[s3.rt_idx]),
-      .wt_match          (wt_match_live),
+      .rt_busy           (rt_flags.busy),
+      .rt_go_received    (rt_flags.go_received),
+      .rt_orphaned       (rt_flags.orphaned),
+      .wt_match          (wt_match_s3),
       .wt_idx            (s3.wt_idx),
-      .wt_dropped        (wt_dropped_live),
-      .wt_busy           (wt_busy[s3.wt_idx]),
-      .wt_is_evict       (wt_is_evict[s3.wt_idx]),
-      .wt_is_dirty       (wt_is_dirty[s3.wt_idx]),
-      .wt_req_issued     (wt_req_issued[s3.wt_idx]),
-      .wt_pull_committed (wt_pull_committed[s3.wt_idx]),
-      .wt_data_left      (wt_data_left[s3.wt_idx]),
-      .wt_orphaned       (wt_orphaned[s3.wt_idx]),
-      .clf_match         (clf_match_live),
+      .wt_dropped        (wt_dropped_s3),
+      .wt_busy           (wt_flags.busy),
+      .wt_is_evict       (wt_flags.is_evict),
+      .wt_is_dirty       (wt_flags.is_dirty),
+      .wt_req_issued     (wt_flags.req_issued),
+      .wt_pull_committed (wt_flags.pull_committed),
+      .wt_data_left      (wt_flags.data_left),
+      .wt_orphaned       (wt_flags.orphaned),
+      .clf_match         (clf_match_s3),
       .clf_idx           (s3.clf_idx),
-      .clf_dropped       (clf_dropped_live),
-      .clf_orphaned      (clf_orphaned[s3.clf_idx]),
+      .clf_dropped       (clf_dropped_s3),
+      .clf_orphaned      (clf_orphaned_s3),
       .trk_fresh         (s3.trk_fresh),
       .tail_valid        (s3.tail_valid),
       .tail_entry        (s3.tail_entry),

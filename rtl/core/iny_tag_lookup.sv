@@ -54,7 +54,9 @@ module iny_tag_lookup
     input logic      flush_hold,
 
     output lookup_t s3,
-    output logic    s3_tag_may_write
+    output logic    s3_tag_may_write,
+    output logic    wt_new_now,        // the S3 allocation of this cycle is of the S2 line
+    output logic    wt_new_last        // the one of the cycle before is
 );
 
   logic s2_hit;
@@ -190,8 +192,6 @@ module iny_tag_lookup
   end
 
   logic rt_match_fwd;
-  logic wt_new_now;
-  logic wt_new_last;
   logic wt_match_fwd;
   wr_trk_t wt_idx_fwd;
   logic clf_new;

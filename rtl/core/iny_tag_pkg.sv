@@ -209,4 +209,21 @@ package iny_tag_pkg;
     return line_state_e'(word[way*StateW+:StateW]);
   endfunction
 
+  // TRACKER FLAGS OF THE S3 DECISION
+  typedef struct packed {
+    logic busy;
+    logic go_received;
+    logic orphaned;
+  } rt_flags_t;
+
+  typedef struct packed {
+    logic busy;
+    logic is_evict;
+    logic is_dirty;
+    logic req_issued;
+    logic pull_committed;
+    logic data_left;
+    logic orphaned;
+  } wt_flags_t;
+
 endpackage
