@@ -13,6 +13,7 @@ rtl/chk/iny_ord_chk.sv
 rtl/chk/iny_rt_install_chk.sv
 rtl/chk/iny_snp_chk.sv
 rtl/chk/iny_tag_chk.sv
+rtl/chk/iny_tag_flags_chk.sv
 rtl/chk/iny_tag_decide_chk.sv
 rtl/chk/iny_wb_chk.sv
 rtl/chk/iny_perf_pkg.sv
