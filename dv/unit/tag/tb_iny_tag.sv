@@ -127,6 +127,98 @@ module tb_iny_tag;
       .events(events)
   );
 
+  // S3 FLAG CHECK
+  // The bound checker of the top level, here against the flags the models drive.
+  iny_tag_flags_chk u_flags_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s3_valid({
+        u_dut.g_bank[3].u_bank.s3_valid,
+        u_dut.g_bank[2].u_bank.s3_valid,
+        u_dut.g_bank[1].u_bank.s3_valid,
+        u_dut.g_bank[0].u_bank.s3_valid
+      }),
+      .rt_match({
+        u_dut.g_bank[3].u_bank.s3.rt_match,
+        u_dut.g_bank[2].u_bank.s3.rt_match,
+        u_dut.g_bank[1].u_bank.s3.rt_match,
+        u_dut.g_bank[0].u_bank.s3.rt_match
+      }),
+      .rt_idx({
+        u_dut.g_bank[3].u_bank.s3.rt_idx,
+        u_dut.g_bank[2].u_bank.s3.rt_idx,
+        u_dut.g_bank[1].u_bank.s3.rt_idx,
+        u_dut.g_bank[0].u_bank.s3.rt_idx
+      }),
+      .wt_match({
+        u_dut.g_bank[3].u_bank.s3.wt_match,
+        u_dut.g_bank[2].u_bank.s3.wt_match,
+        u_dut.g_bank[1].u_bank.s3.wt_match,
+        u_dut.g_bank[0].u_bank.s3.wt_match
+      }),
+      .wt_idx({
+        u_dut.g_bank[3].u_bank.s3.wt_idx,
+        u_dut.g_bank[2].u_bank.s3.wt_idx,
+        u_dut.g_bank[1].u_bank.s3.wt_idx,
+        u_dut.g_bank[0].u_bank.s3.wt_idx
+      }),
+      .clf_match({
+        u_dut.g_bank[3].u_bank.s3.clf_match,
+        u_dut.g_bank[2].u_bank.s3.clf_match,
+        u_dut.g_bank[1].u_bank.s3.clf_match,
+        u_dut.g_bank[0].u_bank.s3.clf_match
+      }),
+      .clf_idx({
+        u_dut.g_bank[3].u_bank.s3.clf_idx,
+        u_dut.g_bank[2].u_bank.s3.clf_idx,
+        u_dut.g_bank[1].u_bank.s3.clf_idx,
+        u_dut.g_bank[0].u_bank.s3.clf_idx
+      }),
+      .rt_flags({
+        u_dut.g_bank[3].u_bank.rt_flags,
+        u_dut.g_bank[2].u_bank.rt_flags,
+        u_dut.g_bank[1].u_bank.rt_flags,
+        u_dut.g_bank[0].u_bank.rt_flags
+      }),
+      .wt_flags({
+        u_dut.g_bank[3].u_bank.wt_flags,
+        u_dut.g_bank[2].u_bank.wt_flags,
+        u_dut.g_bank[1].u_bank.wt_flags,
+        u_dut.g_bank[0].u_bank.wt_flags
+      }),
+      .wt_retiring_s3({
+        u_dut.g_bank[3].u_bank.u_flags.wt_retiring_now,
+        u_dut.g_bank[2].u_bank.u_flags.wt_retiring_now,
+        u_dut.g_bank[1].u_bank.u_flags.wt_retiring_now,
+        u_dut.g_bank[0].u_bank.u_flags.wt_retiring_now
+      }),
+      .clf_orphaned_s3({
+        u_dut.g_bank[3].u_bank.clf_orphaned_s3,
+        u_dut.g_bank[2].u_bank.clf_orphaned_s3,
+        u_dut.g_bank[1].u_bank.clf_orphaned_s3,
+        u_dut.g_bank[0].u_bank.clf_orphaned_s3
+      }),
+      .clf_retiring_s3({
+        u_dut.g_bank[3].u_bank.u_flags.clf_retiring_now,
+        u_dut.g_bank[2].u_bank.u_flags.clf_retiring_now,
+        u_dut.g_bank[1].u_bank.u_flags.clf_retiring_now,
+        u_dut.g_bank[0].u_bank.u_flags.clf_retiring_now
+      }),
+      .rt_busy(rt.busy),
+      .rt_go_received(rt.go_received),
+      .rt_orphaned(rt.orphaned),
+      .wt_busy(wt.busy),
+      .wt_is_evict(wt.is_evict),
+      .wt_is_dirty(wt.is_dirty),
+      .wt_req_issued(wt.req_issued),
+      .wt_pull_committed(wt.pull_committed),
+      .wt_data_left(wt.data_left),
+      .wt_orphaned(wt.orphaned),
+      .wt_retiring(wt.retiring),
+      .clf_orphaned(maint.clf_orphaned),
+      .clf_retiring(maint.clf_retiring)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -200,6 +292,15 @@ module tb_iny_tag;
   int wt_match_i[NumBanks];
   int wt_prefer;  // refilled first whenever it is free
   int wt_exp_idx;  // entry the allocation under check must use
+
+  // TRACKER CHANGES
+  // The tracker units send the bank one issue, one pull commit and two GOs per bank for each edge, and retire
+  // one write tracker per lane (index modulo 2) a cycle. The models keep to that and drive the indexes a
+  // cycle after the edge, as the units register them.
+  int wt_issue_now;  // tracker issued at the last edge, -1 for none
+  int wt_commit_now;
+  int go_now[NumBanks][2];
+  bit link_active_last;
 
   // ENTRIES HELD BY THE BANKS
   // Each bank's write and victim register as the model fills them, -1 for empty. A claim shows as the write
@@ -586,6 +687,17 @@ module tb_iny_tag;
       end
     end
     rt.orphaned = '0;
+    rt.at_limit = '0;
+    rt.data_done = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      rt.change[b] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        rt.change[b].go_valid[lane] = go_now[b][lane] >= 0;
+        rt.change[b].go_idx[lane] = rd_trk_t'((go_now[b][lane] >= 0) ? go_now[b][lane] : 0);
+      end
+      rt.change[b].link_abort = !link_active_last;
+    end
+    link_active_last = link_active;
 
     // write trackers; a free tracker shows the flags of an unissued DirtyEvict
     for (int b = 0; b < NumBanks; b++) begin
@@ -610,6 +722,17 @@ module tb_iny_tag;
       end
     end
     wt.orphaned = '0;
+    wt.change = '0;
+    wt.change.issue_valid = wt_issue_now >= 0;
+    wt.change.issue_idx = wr_trk_t'((wt_issue_now >= 0) ? wt_issue_now : 0);
+    wt.change.commit_valid = wt_commit_now >= 0;
+    wt.change.commit_idx = wr_trk_t'((wt_commit_now >= 0) ? wt_commit_now : 0);
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (wts[i].retiring) begin
+        wt.change.retire_valid[i%2] = 1'b1;
+        wt.change.retire_idx[i%2] = wr_trk_t'(i);
+      end
+    end
     wt.refill_write = '0;
     wt.refill_victim = '0;
     for (int b = 0; b < NumBanks; b++) begin
@@ -1786,6 +1909,12 @@ module tb_iny_tag;
   task automatic step();
     int c = cycle;
     bit held_by_snoop[NumWrTrk];
+    bit retire_lane_used[2];
+    bit forced_due[2];
+
+    wt_issue_now  = -1;
+    wt_commit_now = -1;
+    for (int b = 0; b < NumBanks; b++) go_now[b] = '{-1, -1};
 
     // lookups of this cycle, answered next cycle from the trackers as they are now
     for (int b = 0; b < NumBanks; b++) begin
@@ -1918,6 +2047,11 @@ module tb_iny_tag;
     // write-tracker lifecycles; a snoop decision holds issue and pull commit
     for (int i = 0; i < NumWrTrk; i++) held_by_snoop[i] = 1'b0;
     for (int b = 0; b < NumBanks; b++) if (wt.snoop_valid[b]) held_by_snoop[wt.snoop_idx[b]] = 1'b1;
+    retire_lane_used = '{1'b0, 1'b0};
+    forced_due = '{1'b0, 1'b0};
+    for (int i = 0; i < NumWrTrk; i++) begin
+      if (wts[i].busy && !wts[i].retiring && wts[i].retire_at >= 0 && wts[i].retire_at <= c + 1) forced_due[i%2] = 1'b1;
+    end
     for (int i = 0; i < NumWrTrk; i++) begin
       if (!wts[i].busy) continue;
       if (wts[i].retiring) begin
@@ -1934,9 +2068,10 @@ module tb_iny_tag;
         continue;
       end
       if (wts[i].retire_at >= 0) begin
-        if (wts[i].retire_at <= c + 1) begin
+        if (wts[i].retire_at <= c + 1 && !retire_lane_used[i%2]) begin
           wts[i].retiring = 1'b1;
           wts[i].stage = WT_GONE;
+          retire_lane_used[i%2] = 1'b1;
         end
         continue;
       end
@@ -1949,7 +2084,8 @@ module tb_iny_tag;
           end
         end
         WT_ISSUE: begin
-          if (c >= wts[i].next_at && !held_by_snoop[i]) begin
+          if (c >= wts[i].next_at && !held_by_snoop[i] && wt_issue_now < 0) begin
+            wt_issue_now = i;
             wts[i].issued = 1'b1;
             wts[i].issue_cycle = c + 1;
             if (wts[i].alloc.has_data && !wts[i].drop) begin
@@ -1962,7 +2098,8 @@ module tb_iny_tag;
           end
         end
         WT_PULL: begin
-          if (c >= wts[i].next_at && !held_by_snoop[i]) begin
+          if (c >= wts[i].next_at && !held_by_snoop[i] && wt_commit_now < 0) begin
+            wt_commit_now = i;
             wts[i].committed = 1'b1;
             wts[i].commit_cycle = c + 1;
             wts[i].stage = WT_RETIRE;
@@ -1970,9 +2107,10 @@ module tb_iny_tag;
           end
         end
         WT_RETIRE: begin
-          if (c >= wts[i].next_at) begin
+          if (c >= wts[i].next_at && !retire_lane_used[i%2] && !forced_due[i%2]) begin
             wts[i].retiring = 1'b1;
             wts[i].stage = WT_GONE;
+            retire_lane_used[i%2] = 1'b1;
           end
         end
         default: ;
@@ -2068,11 +2206,16 @@ module tb_iny_tag;
 
     // read trackers: GO, data and install requests
     for (int b = 0; b < NumBanks; b++) begin
+      int lanes = 0;
       for (int i = 0; i < RdTrkPerBank; i++) begin
         bit needs_data;
         if (!rts[b][i].busy) continue;
         needs_data = rts[b][i].alloc.opcode != D2H_RD_OWN_NO_DATA;
-        if (!rts[b][i].go && rts[b][i].go_at >= 0 && rts[b][i].go_at <= c + 1) rts[b][i].go = 1'b1;
+        if (!rts[b][i].go && rts[b][i].go_at >= 0 && rts[b][i].go_at <= c + 1 && lanes < 2) begin
+          rts[b][i].go = 1'b1;
+          go_now[b][lanes] = i;
+          lanes++;
+        end
         if (!rts[b][i].data && rts[b][i].data_at >= 0 && rts[b][i].data_at <= c + 1) rts[b][i].data = 1'b1;
         if (!rts[b][i].queued && rts[b][i].go && (rts[b][i].data || !needs_data)) begin
           rts[b][i].queued = 1'b1;
@@ -2305,6 +2448,10 @@ module tb_iny_tag;
     wt_exp_idx = -1;
     refill_hold = 1'b0;
     held_drop_now = 1'b0;
+    wt_issue_now = -1;
+    wt_commit_now = -1;
+    for (int b = 0; b < NumBanks; b++) go_now[b] = '{-1, -1};
+    link_active_last = 1'b0;
     wt_allocs_now = 0;
     wt_allocs_max = 0;
     slots_out = 0;
