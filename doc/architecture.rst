@@ -244,8 +244,9 @@ S2, compare
 
 S3, decision
   One decision and all writes: the state word with a bit mask (state and LRU bits), the tag row only when a way is
-  allocated, tracker allocation, one data operation, a snoop result or a completion. S3 reads the live flags of the
-  tracker it matched. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
+  allocated, tracker allocation, one data operation, a snoop result or a completion. The flags of the matched read
+  and write trackers are read in S2 and corrected in S3 (see `Tracker flags`_), and only the four CLFlush trackers
+  are read live in S3. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
   from the match, and the operation replays at once.
 
 S3, write-tracker entries
@@ -278,9 +279,68 @@ Same-set forwarding
   corrected with them, as they already are for write trackers that retire on their own, cancelled by a snoop
   included. A read or CLFlush tracker allocated in the window has no index at S2, so an AXI operation of its line
   replays and finds it in the CAM, and a snoop answers from the forwarded state, RspIHitI for a fill without a GO.
-  The data a snoop takes from a write tracker is read from the tracker's live flags in S3. An operation in S0 looks
-  its trackers up one cycle later and needs none of this. No operation parks on a free tracker or replay entry, and
-  operations of one line keep the order in which they entered S1.
+  The data a snoop takes from a write tracker is forwarded as well. S3 registers the tracker index with the
+  data-left flag it sets, and the next S3 sets that flag in the operation it holds if the index matches (see
+  `Tracker flags`_). A second snoop of the line right behind the first therefore answers from the state the first
+  one left. An operation in S0 looks its trackers up one cycle later and needs none of this. No operation parks on
+  a free tracker or replay entry, and operations of one line keep the order in which they entered S1.
+
+Tracker flags
+^^^^^^^^^^^^^
+
+``iny_tag_flags`` reads the flags of the matched read and write trackers in S2 and hands S3 the values the trackers
+hold in S3. The read uses the registered match indexes from the tracker CAMs, so the 64-to-1 and 80-to-1 selects
+start and end at flops. The flags can change on the edge between S2 and S3. Each owning unit sends the bank a
+register of what changed on that edge, and S3 applies it with a 7-bit index compare and an OR, because every such
+change sets one flag of one tracker. No flag that the decision uses passes through a tracker-wide multiplexer in S3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - corrected in S3 with
+     - sent by
+   * - write ``busy``, ``is_evict``, ``is_dirty``
+     - nothing, they change only at allocation and retirement
+     -
+   * - write ``req_issued``
+     - the tracker whose request the D2H scheduler took
+     - ``iny_wb_issue``
+   * - write ``pull_committed``
+     - the tracker whose pull was committed
+     - ``iny_wb_issue``
+   * - write ``data_left``
+     - the tracker whose data this bank's S3 snoop took
+     - the bank itself
+   * - write ``orphaned``
+     - the tracker of the timeout taken by a retire lane
+     - ``iny_wb_retire``
+   * - write ``retiring``
+     - not read in S2, the two retire lane indexes of the S3 cycle
+     - ``iny_wb_retire``
+   * - read ``busy``
+     - nothing, it changes only at allocation and at the install's S3
+     -
+   * - read ``go_received``
+     - the trackers of the bank's two H2D Rsp lanes
+     - ``iny_mshr_bank``
+   * - read ``orphaned``
+     - the age tick, the link abort and the H2D Data index, with the GO
+     - ``iny_mshr_bank``
+
+A read tracker is orphaned on a tick that finds it at age 7 and still waiting, and every tracker of the bank that
+meets this on one tick is orphaned on the same edge, so one index per cycle would not do. S2 therefore also reads
+``at_limit`` (busy, not orphaned, not picked for its install, age 7) and ``data_done`` (H2D Data in or none
+expected). S3 recomputes the timeout from them with the registered tick, abort, GO and H2D Data, through
+``rt_times_out`` in ``iny_pkg``, the function that ``iny_mshr_bank`` uses for its own orphaned flag. The link abort
+needs no other correction. A read tracker leaves only through its install's S3, which the match already drops, and
+a write tracker at the abort retires through the retire lanes.
+
+A write tracker that S3 allocates for the same line in the S2 cycle or the cycle before is not in the S2 read. Its
+flags follow from the opcode (busy, and ``is_evict`` and ``is_dirty`` of an evict) with every other flag 0, and S3
+applies the same corrections. Every change index leaves a register of its unit, and the data-left index a register
+of the bank, so no new path crosses a bank or a unit. ``iny_tag_flags_chk``, bound at ``iny_dcoh``, checks on every
+cycle that each flag S3 decides on equals the tracker's own flag.
 
 Held write entries
 ^^^^^^^^^^^^^^^^^^
@@ -567,6 +627,11 @@ registered error-queue room, and the pull, snoop-data and issue arbiters from th
 a tracker in S3 still holds back its request and its pull commit in the same cycle, as a mask on the picked index
 after the arbiter. A pull held back that way has already read the buffer row and is read again later.
 
+The banks read the live flags of a tracker only in S2. For their S3, ``iny_wb_issue`` registers the index of the
+request the scheduler took and of the pull it committed, and ``iny_wb_retire`` registers the index of an orphaned
+tracker one cycle after the flag is set, with the tracker of each retire lane in the retirement cycle (see
+`Tracker flags`_).
+
 The line stays in flops because the CAM compares it every cycle, and so do the opcode and the state flags that the
 answer decode reads. Lane 0 of the retire stage serves the even trackers and lane 1 the odd ones. The bound CQID
 has one writer and stays in an ``iny_rf_1r1w`` copy of 40 entries per lane, read in the retirement cycle.
@@ -585,9 +650,10 @@ Retire pick
 Each cycle a retire lane either retires a tracker or answers a timeout, and the pick is registered. A tracker picked
 in cycle c retires in c+1. Its ``retiring`` bit is high in that cycle, its busy flag clears at the end of it, and
 the entry is free from c+2. A timeout picked in c orphans its tracker in c+1 in the same way. The retiring vector
-that every bank reads in S2 and S3 is therefore a register. We added this stage because the two 40-wide picks,
-started at the error-queue room and the ready flags, ran on through the retiring vector into the tag compare, the
-replay wake and the S3 victim choice of every bank, and that path missed 425 MHz by about 0.8 ns.
+that every bank reads in S2 is therefore a register, and so are the lane indexes that S3 compares. We added this
+stage because the two 40-wide picks, started at the error-queue room and the ready flags, ran on through the
+retiring vector into the tag compare, the replay wake and the S3 victim choice of every bank, and that path missed
+425 MHz by about 0.8 ns.
 
 A tracker picked in c is still busy and ready in c+1, so the picks of c+1 leave it out. The pick fixes its kind
 (retirement or timeout), whether a timeout logs a CQID (the tracker was bound at the pick) and whether a retirement
