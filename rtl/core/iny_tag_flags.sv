@@ -56,7 +56,7 @@ module iny_tag_flags
     logic      data_done;
   } rt_read_t;
 
-  // A write tracker allocated in the window is new, so its flags follow from the opcode.
+  // A write tracker that S3 allocated in the window holds its allocation values in S3.
   function automatic wt_flags_t new_wt_flags(d2h_req_op_e opcode);
     wt_flags_t flags;
     flags = '0;
@@ -67,7 +67,7 @@ module iny_tag_flags
   endfunction
 
   // S2 READ
-  // The indexes are the registered matches, so the tracker-wide selects start and end at flops.
+  // The read takes the registered matches, never the S3 forward, to keep the decision out of the selects.
   rt_read_t    rt_read;
   wt_flags_t   wt_read;
   d2h_req_op_e wt_alloc_opcode_last;
@@ -116,7 +116,7 @@ module iny_tag_flags
   end
 
   // S3 CORRECTION
-  // Every change is a flag set on one tracker, so an index compare and an OR apply it.
+  // Each change sets one flag of one tracker, and changes of one edge only add to each other.
   logic rt_go_now;
   logic rt_data_now;
 

@@ -12,7 +12,7 @@ interface iny_rt_if;
   logic [NumRdTrk-1:0] busy;
   logic [NumRdTrk-1:0] go_received;
   logic [NumRdTrk-1:0] orphaned;  // timed out, busy until its late GO
-  logic [NumRdTrk-1:0] at_limit;  // busy, waiting and at the age limit: the next tick times it out
+  logic [NumRdTrk-1:0] at_limit;  // busy, not orphaned, not picked for its install, at age 7
   logic [NumRdTrk-1:0] data_done;  // H2D Data in, or none expected
   rt_change_t change[NumBanks];  // registered changes for the S3 correction of the flags read in S2
 
