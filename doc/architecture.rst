@@ -289,9 +289,9 @@ Tracker flags
 ^^^^^^^^^^^^^
 
 ``iny_tag_flags`` reads the flags of the matched read and write trackers in S2 and hands S3 the values the trackers
-hold in S3. The read uses the registered match indexes from the tracker CAMs, so the 64-to-1 and 80-to-1 selects
-start and end at flops. The flags can change on the edge between S2 and S3. Each owning unit sends the bank a
-register of what changed on that edge, and S3 applies it with a 7-bit index compare and an OR, because every such
+hold in S3. The read uses the registered match indexes from the tracker CAMs, and the 64-to-1 and 80-to-1 selects
+therefore start and end at flops. The flags can change on the edge between S2 and S3. Each owning unit sends the
+bank a register of what changed on that edge, and S3 applies it with an index compare and an OR, because every such
 change sets one flag of one tracker. No flag that the decision uses passes through a tracker-wide multiplexer in S3.
 
 .. list-table::
@@ -325,11 +325,11 @@ change sets one flag of one tracker. No flag that the decision uses passes throu
      - the trackers of the bank's two H2D Rsp lanes
      - ``iny_mshr_bank``
    * - read ``orphaned``
-     - the age tick, the link abort and the H2D Data index, with the GO
+     - the age tick, the link abort and the H2D Data index, together with the GO lanes
      - ``iny_mshr_bank``
 
 A read tracker is orphaned on a tick that finds it at age 7 and still waiting, and every tracker of the bank that
-meets this on one tick is orphaned on the same edge, so one index per cycle would not do. S2 therefore also reads
+meets this on one tick is orphaned on the same edge. One index per cycle cannot carry that, and S2 therefore reads
 ``at_limit`` (busy, not orphaned, not picked for its install, age 7) and ``data_done`` (H2D Data in or none
 expected). S3 recomputes the timeout from them with the registered tick, abort, GO and H2D Data, through
 ``rt_times_out`` in ``iny_pkg``, the function that ``iny_mshr_bank`` uses for its own orphaned flag. The link abort
