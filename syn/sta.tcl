@@ -22,7 +22,7 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -digits
 set named_paths {
   {snoop_response_pick {cells u_snp.u_rsp_age.*} {}}
   {link_state_to_tag_s3 {cells u_maint.recover_state*} {cells u_tag.g_bank*.u_bank.*}}
-  {tag_s2_compare_with_forwarding {} {cells u_tag.g_bank*.u_bank.s3?*}}
+  {tag_s2_compare_with_forwarding {} {cells {u_tag.g_bank*.u_bank.s3?* u_tag.g_bank*.u_bank.u_rows.s3?*}}}
   {axi_read_slot_next {cells u_axi_in_*.u_rd.slot_next*} {}}
   {write_tracker_retire_lanes {} {cells u_wb.u_retire.*}}
   {reorder_slot_to_macro_address {} {pins u_axi_in_*.u_rd.u_rob_data.*u_macro/*addr_in*}}
