@@ -758,3 +758,67 @@ through them (rows H1 to H9).
      - A completion takes its error from the abort and link state of the retirement cycle. Aborted trackers retire
        only through the lanes, so a staged pick answers its tracker once.
      - ``link_down_mid_traffic_1``, ``link_down_twice_1`` and the write-tracker assertions
+
+Tracker flags read in S2
+------------------------
+
+The full-build timing after the registered retire pick still failed on the S3 write-tracker index, which selected the
+matched tracker's flags 80-to-1 ahead of the S3 decision. We now read the flags of the matched read and write trackers
+in S2 from the registered match, and S3 applies the changes of the edge in between from registered change indexes.
+One reviewer read the requirements, the specification and the plan of the change and worked cases through it (rows
+J1 to J7). An assertion bound at ``iny_dcoh`` (``iny_tag_flags_chk``) checks in every test that each flag S3 decides
+on equals the tracker's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - J1
+     - Two read trackers of a bank are orphaned on one tick. One registered orphan index per cycle names only one of
+       them, so a read matched to the other parks on an orphaned tracker and waits for its late install.
+     - high
+     - S2 also reads whether the tracker is at its age limit and whether its data is in. S3 applies the tick with the
+       function ``rt_times_out`` of ``iny_pkg``, which ``iny_mshr_bank`` uses for its own timeout.
+     - ``rt_tick_orphan_window_1``, ``rd_timeout_bank_1``, ``a_rt_flags_exact``
+   * - J2
+     - No unit reports CLFlush changes, so a read parks on a CLFlush tracker that timed out or retired in its window.
+     - high
+     - The CLFlush flags stay a live read of four trackers in S3.
+     - ``clflush_orphan_window_1``
+   * - J3
+     - The plan let an uncorrected change replay the operation, which moves an answer at the ports and contradicts the
+       exact-flag assertion.
+     - low
+     - No replay. Read trackers retire at a link-down through their abort installs in the bank's own S3, which drops
+       the match, and the registered abort enters ``rt_times_out``. Write trackers retire through the lanes, whose
+       registered indexes drop the match.
+     - ``link_down_tracker_window_1``, ``tracker_window_link_1``, ``link_down_mid_traffic_1``
+   * - J4
+     - A checker bound at ``iny_tag`` cannot see the trackers' own flags once they no longer reach the bank's S3.
+     - low
+     - The checker is bound at ``iny_dcoh`` and reads the flags inside ``iny_wb``, ``iny_mshr`` and ``iny_clflush``.
+       The tag unit testbench runs it against its stand-in trackers.
+     - every top-level test, the tag unit tests
+   * - J5
+     - A snoop in S3 takes the data of an issued DirtyEvict while a second snoop of the line is in S2. The second one
+       reads data-left as 0 and sends the data again.
+     - low
+     - The data taken in S3 is forwarded to the operation in S2 by the tracker index.
+     - ``snoop_pair_data_left_1``, ``evict_snoop_race_11``, ``make rumur`` (``iny_tag_pipe_no_FIX_S2_LEFT``)
+   * - J6
+     - The pipeline model still read the flags in S3, so a missing issue correction would pass ``make rumur``.
+     - low
+     - The model reads issued, data-left, busy and GO received in S2 and corrects them. Copies without the issue
+       correction, the data-left forward or the GO correction each find a counterexample.
+     - ``make rumur``
+   * - J7
+     - A unit synthesis of the tag bank cannot time the new S2 read if the select sits in ``iny_wb``.
+     - low
+     - The select is in the bank, whose ports carry the flag vectors, so the unit synthesis times it. The full build
+       is timed by ``make synth``.
+     - unit synthesis of ``iny_tag_bank``; ``make synth`` not rerun after the change
