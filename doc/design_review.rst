@@ -767,7 +767,9 @@ matched tracker's flags 80-to-1 ahead of the S3 decision. We now read the flags 
 in S2 from the registered match, and S3 applies the changes of the edge in between from registered change indexes.
 One reviewer read the requirements, the specification and the plan of the change and worked cases through it (rows
 J1 to J7). An assertion bound at ``iny_dcoh`` (``iny_tag_flags_chk``) checks in every test that each flag S3 decides
-on equals the tracker's own.
+on equals the tracker's own. In copies with one correction removed, a test fails on it for each: the issue, pull
+commit, data-left and GO corrections in the older tests, the write-tracker orphan index in ``tracker_window_timeout_1``
+and the read-tracker tick in ``rt_tick_orphan_window_1``.
 
 .. list-table::
    :header-rows: 1
@@ -784,7 +786,7 @@ on equals the tracker's own.
      - high
      - S2 also reads whether the tracker is at its age limit and whether its data is in. S3 applies the tick with the
        function ``rt_times_out`` of ``iny_pkg``, which ``iny_mshr_bank`` uses for its own timeout.
-     - ``rt_tick_orphan_window_1``, ``rd_timeout_bank_1``, ``a_rt_flags_exact``
+     - ``rt_tick_orphan_window_1``, which fails on ``a_rt_flags_exact`` in a copy without the tick correction
    * - J2
      - No unit reports CLFlush changes, so a read parks on a CLFlush tracker that timed out or retired in its window.
      - high
