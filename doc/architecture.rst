@@ -101,7 +101,8 @@ Units
        with the write CQID table and legality checks, and the error lane with the read-tracker line copies
        (``iny_h2d_err``).
    * - ``iny_maint``
-     - APB registers, the recovery sweep and link status, error log, interrupt and counters.
+     - APB registers, the recovery sweep and link status, the error log and interrupt (``iny_maint_log``), and
+       counters.
 
 Every unit boundary is a SystemVerilog interface with modports (``rtl/if``). Boundaries that have one lane per port
 or per bank carry arrays indexed by port or bank, and each port instance drives only its own lane. RAMs sit behind

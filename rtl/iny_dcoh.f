@@ -44,6 +44,7 @@ rtl/core/iny_h2d_in.sv
 rtl/core/iny_clflush.sv
 rtl/core/iny_maint.sv
 rtl/core/iny_maint_flush.sv
+rtl/core/iny_maint_log.sv
 rtl/core/iny_mshr.sv
 rtl/core/iny_mshr_bank.sv
 rtl/core/iny_ord.sv

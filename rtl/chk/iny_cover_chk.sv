@@ -445,7 +445,7 @@ bind iny_dcoh iny_cover_chk u_cover_chk (
       s0_axi_bresp == AXI_SLVERR
     }),
     .irq(irq),
-    .err_logged(u_maint.class_hit),
+    .err_logged(u_maint.u_log.class_hit),
     .replay_full({
       u_tag.g_bank[3].u_bank.u_replay.free_count == '0,
       u_tag.g_bank[2].u_bank.u_replay.free_count == '0,

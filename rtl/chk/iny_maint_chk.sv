@@ -199,7 +199,7 @@ bind iny_maint iny_maint_chk u_maint_chk (
     .ports_open(csr.ports_open),
     .link_active(csr.link_active),
     .bank_swept(bank_swept),
-    .irq_status(irq_status),
+    .irq_status(u_log.irq_status),
     .irq_enable(irq_enable),
     .irq(irq),
     .flush_hold(csr.flush_hold),
