@@ -472,6 +472,7 @@ module iny_tag_bank
   wait_e leave_wait;
   wait_idx_t leave_wait_idx;
   logic leave_chain;
+  logic leave_fail;
   way_vec_t sweep_keep_ways;
 
   assign s3_claim = s3_op.claim && !wt_held_drop;
@@ -557,6 +558,7 @@ module iny_tag_bank
       .leave_wait        (leave_wait),
       .leave_wait_idx    (leave_wait_idx),
       .leave_chain       (leave_chain),
+      .leave_fail        (leave_fail),
       .ev_lookup         (ev_lookup),
       .ev_hit            (ev_hit),
       .ev_miss           (ev_miss),
@@ -599,6 +601,7 @@ module iny_tag_bank
       .leave_wait_idx    (leave_wait_idx),
       .leave_chain       (leave_chain),
       .leave_tail        (s3.tail_entry),
+      .leave_fail        (leave_fail),
       .link_active       (link_active),
       .rt_retire_valid   (rt_retire_valid),
       .rt_retire_idx     (rt_retire_idx),

@@ -103,6 +103,7 @@ module iny_tag_decide
     output wait_e     leave_wait,
     output wait_idx_t leave_wait_idx,
     output logic      leave_chain,
+    output logic      leave_fail,      // parks behind the line and saw its tracker orphaned
 
     // perf events
     output logic ev_lookup,
@@ -216,6 +217,7 @@ module iny_tag_decide
     leave_wait = WAIT_NONE;
     leave_wait_idx = '0;
     leave_chain = 1'b0;
+    leave_fail = 1'b0;
     ev_eviction = 1'b0;
 
     if (valid) begin
@@ -244,6 +246,7 @@ module iny_tag_decide
             leave = LEAVE_PARK;
             leave_wait = WAIT_ENTRY;
             leave_chain = 1'b1;
+            leave_fail = orphan_match;
             leave_wait_idx = wait_idx_t'(tail_entry);
 
           end else if (rt_conflict) begin

@@ -51,7 +51,7 @@ package iny_tag_pkg;
     rob_slot_t rob_slot;
     wbuf_idx_t wbuf_idx;
     burst_t burst;
-    logic inactive;  // port op accepted before link activation
+    logic inactive;  // fails without a D2H message: accepted before link activation, or marked in replay
     snp_trk_t snp_trk;
     h2d_req_op_e snp_opcode;
     uqid_t snp_uqid;

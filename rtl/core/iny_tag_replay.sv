@@ -36,6 +36,7 @@ module iny_tag_replay
     input wait_idx_t leave_wait_idx,
     input logic      leave_chain,     // parks behind leave_tail
     input entry_t    leave_tail,
+    input logic      leave_fail,      // parks marked to fail
 
     // wake events
     input logic                       link_active,
@@ -62,6 +63,8 @@ module iny_tag_replay
   logic [ReplayDepth-1:0] valid;
   logic [ReplayDepth-1:0] inflight;
   logic [ReplayDepth-1:0] tail;
+  logic [ReplayDepth-1:0] fail;  // completes with SLVERR at its next S3
+  logic [ReplayDepth-1:0] line_group[ReplayDepth];  // the other AXI entries of the line
   wait_e wait_kind[ReplayDepth];
   wait_idx_t wait_idx[ReplayDepth];
   parked_op_t parked[ReplayDepth];
@@ -84,19 +87,29 @@ module iny_tag_replay
   assign free_entry = leave_op.entry;
 
   // WAKE CONDITIONS
-  // An AXI op also wakes while its tracker is orphaned, and its replay then completes with SLVERR. A snoop
-  // keeps waiting on an orphaned read tracker, because the late install still comes.
+  // An AXI op also wakes while its tracker is orphaned. A snoop keeps waiting on an orphaned read tracker,
+  // because the late install still comes.
   // An op that found no read tracker free also wakes on the free flag, because allocation can be held with no
   // tracker of the bank busy, and then no retire comes.
   // A victim that found the victim register empty wakes on its refill, which is a level.
+  function automatic logic orphan_seen(wait_e kind, wait_idx_t idx, logic is_snoop);
+    logic result;
+    unique case (kind)
+      WAIT_RT:  result = !is_snoop && rt_orphaned[rd_trk_t'(idx)];
+      WAIT_WT:  result = wt_orphaned[wr_trk_t'(idx)];
+      WAIT_CLF: result = clf_orphaned[clf_trk_t'(idx)];
+      default:  result = 1'b0;
+    endcase
+    return result;
+  endfunction
+
   function automatic logic woken(wait_e kind, wait_idx_t idx, logic is_snoop);
     logic result;
     unique case (kind)
       WAIT_NONE: result = 1'b1;
-      WAIT_RT:
-      result = (rt_retire_valid && (rt_retire_idx == rd_trk_t'(idx))) || (!is_snoop && rt_orphaned[rd_trk_t'(idx)]);
-      WAIT_WT: result = wt_retiring[wr_trk_t'(idx)] || wt_orphaned[wr_trk_t'(idx)];
-      WAIT_CLF: result = clf_retiring[clf_trk_t'(idx)] || clf_orphaned[clf_trk_t'(idx)];
+      WAIT_RT: result = rt_retire_valid && (rt_retire_idx == rd_trk_t'(idx));
+      WAIT_WT: result = wt_retiring[wr_trk_t'(idx)];
+      WAIT_CLF: result = clf_retiring[clf_trk_t'(idx)];
       WAIT_ENTRY: result = free_event && (free_entry == entry_t'(idx));
       WAIT_WT_FREE: result = victim_entry_valid;
       WAIT_RT_FREE: result = rt_retire_valid;
@@ -104,12 +117,30 @@ module iny_tag_replay
       WAIT_RT_ALLOC: result = rt_retire_valid || rt_free_valid;
       default: result = 1'b1;
     endcase
-    return result || !link_active;
+    return result || orphan_seen(kind, idx, is_snoop) || !link_active;
   endfunction
 
   for (genvar e = 0; e < ReplayDepth; e++) begin : g_wake
     assign wake[e]  = valid[e] && (wait_kind[e] != WAIT_NONE) && woken(wait_kind[e], wait_idx[e], parked[e].snoop);
     assign ready[e] = valid[e] && !inflight[e] && (wait_kind[e] == WAIT_NONE);
+  end
+
+  // FAIL MARKS
+  // An AXI op woken by the orphan of its tracker completes with SLVERR at its next S3, whatever a snoop or a
+  // late answer does to the tracker before then. Every AXI op of the line parked at that moment is marked in
+  // the same cycle, and one that parks later is marked only when its own S3 saw the tracker orphaned.
+  logic [ReplayDepth-1:0] orphan_wake;
+  logic [ReplayDepth-1:0] mark;
+
+  for (genvar e = 0; e < ReplayDepth; e++) begin : g_orphan
+    assign orphan_wake[e] = wake[e] && !parked[e].snoop && orphan_seen(wait_kind[e], wait_idx[e], 1'b0);
+  end
+
+  always_comb begin
+    mark = orphan_wake;
+    for (int e = 0; e < ReplayDepth; e++) begin
+      if (orphan_wake[e]) mark = mark | line_group[e];
+    end
   end
 
   // REPLAY PICK
@@ -126,8 +157,8 @@ module iny_tag_replay
     logic entry_ok;
     assign entry_parity = parked[e].line[BankW];
     assign credit_ok = parked[e].snoop ? credit_snoop : (credit_main && !hold_axi);
-    assign is_weak = !parked[e].snoop && (parked[e].kind == LOP_WR_WEAK);
-    assign needs_entry = link_active && !parked[e].snoop && uncached_write(parked[e].kind, alloc_enable);
+    assign is_weak = !parked[e].snoop && !fail[e] && (parked[e].kind == LOP_WR_WEAK);
+    assign needs_entry = link_active && !parked[e].snoop && !fail[e] && uncached_write(parked[e].kind, alloc_enable);
     assign entry_ok = !needs_entry || (write_entry_valid && (!is_weak || weak_slot_valid));
     assign eligible[e] = ready[e] && credit_ok && entry_ok && !(tag_block && (entry_parity == tag_block_half));
     assign snoop_eligible[e] = eligible[e] && parked[e].snoop;
@@ -161,8 +192,13 @@ module iny_tag_replay
     end
   end
 
+  // A marked op goes as one that fails without a D2H message, so it claims no write entry or weak slot.
+  always_comb begin
+    pick_op = unpark(parked[grant_entry], grant_entry);
+    pick_op.inactive = fail[grant_entry];
+  end
+
   assign pick_valid = |eligible;
-  assign pick_op = unpark(parked[grant_entry], grant_entry);
 
   // ALLOCATION
   always_comb begin
@@ -222,6 +258,39 @@ module iny_tag_replay
 
   always_ff @(posedge clk) begin
     if (alloc) parked[alloc_entry] <= park_of(leave_op);
+  end
+
+  // LINE GROUPS AND MARKS
+  // A chained op joins the group of the tail it parks behind. A freed entry leaves every group.
+  logic [ReplayDepth-1:0] freed;
+  logic [ReplayDepth-1:0] join_group;
+  logic [ReplayDepth-1:0] line_group_next[ReplayDepth];
+
+  assign freed = free_event ? (ReplayDepth'(1) << free_entry) : '0;
+  assign join_group = (alloc && leave_chain) ? ((line_group[leave_tail] | (ReplayDepth'(1) << leave_tail)) & ~freed) :
+      '0;
+
+  always_comb begin
+    for (int e = 0; e < ReplayDepth; e++) begin
+      line_group_next[e] = line_group[e] & ~freed;
+      if (join_group[e]) line_group_next[e][alloc_entry] = 1'b1;
+    end
+    if (free_event) line_group_next[free_entry] = '0;
+    if (alloc) line_group_next[alloc_entry] = join_group;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail <= '0;
+      for (int e = 0; e < ReplayDepth; e++) begin
+        line_group[e] <= '0;
+      end
+    end else begin
+      fail <= fail | mark;
+      if (free_event) fail[free_entry] <= 1'b0;
+      if (alloc) fail[alloc_entry] <= leave_fail;
+      line_group <= line_group_next;
+    end
   end
 
   // LINE CAM
