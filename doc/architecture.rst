@@ -380,10 +380,22 @@ Replay buffer
 -------------
 
 Each bank has 16 replay entries. An AXI operation that cannot finish in S3 (same-line tracker, no read tracker free,
-an empty victim register, every way of the set in P) takes an entry and records what it waits for. An AXI operation
-also wakes when its tracker is orphaned, and its replay then completes with SLVERR. A newer operation to a line with
-parked operations parks behind them, found by the replay CAM, and they wake in order. A replayed operation keeps its
-entry until it leaves S3. Parked operations hold no write entry or weak slot, so a woken write claims again in S0.
+an empty victim register, every way of the set in P) takes an entry and records what it waits for. A newer operation
+to a line with parked operations parks behind them, found by the replay CAM, and they wake in order. A replayed
+operation keeps its entry until it leaves S3. Parked operations hold no write entry or weak slot, so a woken write
+claims again in S0.
+
+An AXI operation also wakes when its tracker is orphaned, and is then marked to fail. Every other AXI operation of the
+line in the buffer is marked in the same cycle. A marked operation leaves the buffer with ``inactive`` set, like one
+accepted before link activation, so S0 gives it no write entry or weak slot and its S3 answers SLVERR (zero data for a
+read, the port line released for a write) without looking at the trackers. A snoop that cancels the orphaned evict
+before that S3, or a late answer that retires the tracker, therefore cannot let a marked operation finish with OKAY.
+An operation that parks behind the line later is marked when its own S3 saw the tracker orphaned, and parks unmarked
+when it found no tracker, because the cancel or the retirement came first.
+
+Each entry keeps a group vector of the other AXI entries of its line. A chained operation takes the group of the tail
+it parks behind, with the tail added, and is added to the vector of each member. A freed entry leaves every group.
+Snoops take no part, since the CAM matches AXI entries only and an AXI operation never chains behind a snoop.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +405,7 @@ entry until it leaves S3. Parked operations hold no write entry or weak slot, so
      - Wakes when
    * - read, write or CLFlush tracker
      - a tracker of the line is busy
-     - that tracker retires
+     - that tracker retires, or for an AXI operation is orphaned
    * - older operation
      - the line has a parked operation
      - that entry is freed

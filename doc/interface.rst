@@ -1408,13 +1408,27 @@ A tracker that times out is orphaned and class TIMEOUT is logged:
 - A whole-cache flush that finds an orphaned tracker ends with an error (see
   `Whole-cache flush`_).
 
+The operations that fail are fixed when the tracker is orphaned. A read or
+CLFlush tracker is orphaned on its eighth tick, and a write tracker when its
+timeout is answered, a few cycles before its TIMEOUT is logged. Every AXI
+line operation of the tracker's line that has entered the bank pipeline and
+is still waiting at that moment, on the tracker itself or behind an older
+operation of the line, completes with SLVERR. A later snoop or late answer
+does not change this. A snoop can still cancel an orphaned evict that has
+not gone out, and a late answer can retire the tracker, but the operations
+that waited on it fail all the same. An operation of the line that enters
+the bank after the orphaning completes with SLVERR only if it finds the
+tracker still orphaned. Once a snoop has cancelled the tracker, or its last
+message has retired it, such an operation proceeds as usual.
+
 Write trackers age from allocation whether or not they hold a CQID. One that
 times out before its request has gone out is orphaned like any other: its AXI
 line operation and every operation waiting on it complete with SLVERR, and
 TIMEOUT is logged with ID 4095. It keeps its line data and still sends its
 request once it is bound to a CQID, so the data of a DirtyEvict reaches the
 host exactly once. Until then a snoop of the line can still cancel it and take
-its data.
+its data, and the snoop is answered as for any evict that has not been issued
+(see `Snoops`_).
 
 As an example, take a host that stops answering write-class requests but
 still answers reads. All 64 write CQIDs time out and stay reserved. A read
@@ -1743,7 +1757,8 @@ Register map
      - RO, 0
      - ``COUNT``. Trackers now orphaned by a timeout: read, write and
        CLFlush trackers and the CacheFlushed request. An orphan leaves the
-       count when its late message arrives or at recovery.
+       count when its late message arrives, when a snoop cancels it, or at
+       recovery.
    * - 0x040
      - ERR_FIRST_CLASS
      - [3:0]
