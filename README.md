@@ -133,7 +133,6 @@ specification, and a snoop over it fails the test.
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
-| Snoop of an unissued evict at its timeout | `tracker_window_timeout_evict_1` fails. A DirtyEvict held back by D2H Req credits times out and logs TIMEOUT, a snoop 14 to 19 cycles ahead of the SLVERR its parked write would get cancels the evict, and the parked write then completes with OKAY. The specification fails every operation waiting on a tracker that times out, so either the write fails or no TIMEOUT is logged. |
 | Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The timeout answers of one tick go lowest bound CQID first, one at a time, alternating with retirements. |
 | Weak writes behind orphaned weak-write trackers | When every weak slot is held by an orphaned tracker whose host never answers, a weak write waits until a link-down or a raise of WEAK_WRITE_CAP (design review R26). The specification promises no timeout for an operation that holds no tracker. |
 | Scoreboard and link-downs | The scoreboard does not flag OKAY for an operation accepted before a link-down. `link_down_twice_1` checks it, and `tracker_window_link_1` for the operations that wait on an unanswered tracker. |
