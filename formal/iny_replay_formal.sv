@@ -118,6 +118,7 @@ module iny_replay_formal
       .leave_wait_idx    (leave_wait_idx),
       .leave_chain       (1'b0),
       .leave_tail        ('0),
+      .leave_fail        (1'b0),
       .link_active       (1'b1),
       .rt_retire_valid   (rt_retire_valid),
       .rt_retire_idx     (rt_retire_idx),
