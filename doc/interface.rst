@@ -1410,16 +1410,19 @@ A tracker that times out is orphaned and class TIMEOUT is logged:
 
 The operations that fail are fixed when the tracker is orphaned. A read or
 CLFlush tracker is orphaned on its eighth tick, and a write tracker when its
-timeout is answered, a few cycles before its TIMEOUT is logged. Every AXI
-line operation of the tracker's line that has entered the bank pipeline and
-is still waiting at that moment, on the tracker itself or behind an older
-operation of the line, completes with SLVERR. A later snoop or late answer
-does not change this. A snoop can still cancel an orphaned evict that has
-not gone out, and a late answer can retire the tracker, but the operations
-that waited on it fail all the same. An operation of the line that enters
-the bank after the orphaning completes with SLVERR only if it finds the
-tracker still orphaned. Once a snoop has cancelled the tracker, or its last
-message has retired it, such an operation proceeds as usual.
+timeout is answered, a few cycles before its TIMEOUT is logged. At that
+moment every AXI line operation waiting in the bank for the tracker is
+bound to fail, and so is every operation of the line waiting behind one of
+them, because operations of a line keep their order. They complete with
+SLVERR whatever happens to the tracker afterwards. A snoop can still cancel
+an orphaned evict that has not gone out, and a late answer can retire the
+tracker, but neither lets those operations complete with OKAY.
+
+An operation of the line that enters the bank after the orphaning completes
+with SLVERR only if it finds the tracker still orphaned. Once a snoop has
+cancelled the tracker, or its last message has retired it, such an
+operation proceeds as usual, even while operations bound to fail are still
+waiting ahead of it.
 
 Write trackers age from allocation whether or not they hold a CQID. One that
 times out before its request has gone out is orphaned like any other: its AXI
