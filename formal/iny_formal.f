@@ -21,6 +21,7 @@ rtl/if/iny_csr_if.sv
 rtl/if/iny_maint_if.sv
 rtl/if/iny_event_if.sv
 rtl/lib/iny_fifo.sv
+rtl/lib/iny_multi_push_fifo.sv
 rtl/lib/iny_rr_arb.sv
 rtl/lib/iny_err_merge.sv
 rtl/lib/iny_stale_count.sv
@@ -44,6 +45,7 @@ rtl/core/iny_maint.sv
 rtl/core/iny_maint_flush.sv
 rtl/core/iny_mshr.sv
 rtl/core/iny_mshr_bank.sv
+rtl/core/iny_mshr_pick.sv
 rtl/core/iny_ord.sv
 rtl/core/iny_secded_dec.sv
 rtl/core/iny_secded_enc.sv

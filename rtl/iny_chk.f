@@ -3,6 +3,7 @@ rtl/chk/iny_d2h_arb_chk.sv
 rtl/chk/iny_data_chk.sv
 rtl/chk/iny_data_inject_chk.sv
 rtl/chk/iny_fifo_chk.sv
+rtl/chk/iny_multi_push_fifo_chk.sv
 rtl/chk/iny_h2d_rsp_chk.sv
 rtl/chk/iny_h2d_data_chk.sv
 rtl/chk/iny_h2d_err_chk.sv

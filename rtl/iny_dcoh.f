@@ -23,6 +23,7 @@ rtl/mem/iny_sram_1p_reg.sv
 rtl/mem/iny_sram_row.sv
 rtl/mem/iny_rf_1r1w.sv
 rtl/lib/iny_fifo.sv
+rtl/lib/iny_multi_push_fifo.sv
 rtl/lib/iny_rr_arb.sv
 rtl/lib/iny_err_merge.sv
 rtl/lib/iny_stale_count.sv
@@ -46,6 +47,7 @@ rtl/core/iny_maint.sv
 rtl/core/iny_maint_flush.sv
 rtl/core/iny_mshr.sv
 rtl/core/iny_mshr_bank.sv
+rtl/core/iny_mshr_pick.sv
 rtl/core/iny_ord.sv
 rtl/core/iny_secded_dec.sv
 rtl/core/iny_secded_enc.sv

@@ -19,7 +19,10 @@ module iny_mshr_chk
     input logic                    timeout_load,
     input logic                    timeout_ready,
     input logic                    pick_timeout,
-    input logic [RdTrkPerBank-1:0] normal_ready,
+    input logic                    normal_any,
+    input logic                    order_stored,
+    input rd_trk_t                 order_head,
+    input logic [$clog2(RdTrkPerBank+1)-1:0] order_count,
     input logic                    read_timeout_held,
     input logic                    err_valid,
 
@@ -386,7 +389,7 @@ module iny_mshr_chk
 
   a_timeout_after_normal :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      install_pick && pick_timeout && (normal_ready != '0) |-> !last_pick_timeout);
+      install_pick && pick_timeout && normal_any |-> !last_pick_timeout);
 
   a_normal_after_timeout :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
@@ -394,7 +397,7 @@ module iny_mshr_chk
 
   a_timeout_pick_waits :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      (timeout_ready || (normal_ready != '0)) && read_free |-> install_pick);
+      (timeout_ready || normal_any) && read_free |-> install_pick);
 
   // A timeout install in the read stage never waits for the error slot.
   a_timeout_slot_free :
@@ -410,6 +413,97 @@ module iny_mshr_chk
     a_orphaned_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         orphaned[i] && !(retire_valid && (retire_idx == rd_trk_t'(i))) |=> orphaned[i]);
+  end
+
+  // FILL ORDER
+  // Kept from the handshakes: a fill is ready for its normal install once complete, with no timeout
+  // install owed or in flight. Its place is the cycle it became ready, then GO lane 0, GO lane 1,
+  // H2D Data, and last a fill that waited for its timeout install to be taken.
+  localparam int unsigned FillPickBound = 4096;  // far above any install wait
+
+  longint            cycle;
+  logic [NumTrk-1:0] fill_ready;
+  longint            fill_place                                                      [NumTrk];
+  logic [NumTrk-1:0] ready_now;  // made ready by a GO or data of this cycle
+  longint            place_now                                                       [NumTrk];
+  logic [NumTrk-1:0] fill_candidate;
+  longint            candidate_place                                                 [NumTrk];
+  logic [NumTrk-1:0] older_candidate;
+  logic              fill_pick;
+  logic              rejoin;
+  int                ready_wait                                                      [NumTrk];
+
+  assign fill_pick = install_pick && !pick_timeout && !abort;
+  assign rejoin = timeout_taken && go_now[install.rd_trk] && data_now[install.rd_trk];
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      ready_now[i] = allocated[i] && go_now[i] && data_now[i] && !(go_seen[i] && (data_seen[i] || no_data[i])) &&
+          !timeout_owed[i] && !picked[i] && !abort;
+      if (rsp_valid[0] && (rsp_idx[0] == rd_trk_t'(i))) begin
+        place_now[i] = 4 * cycle;
+      end else if (rsp_valid[1] && (rsp_idx[1] == rd_trk_t'(i))) begin
+        place_now[i] = 4 * cycle + 1;
+      end else begin
+        place_now[i] = 4 * cycle + 2;
+      end
+      fill_candidate[i]  = fill_ready[i] || ready_now[i];
+      candidate_place[i] = fill_ready[i] ? fill_place[i] : place_now[i];
+    end
+    for (int i = 0; i < NumTrk; i++) begin
+      older_candidate[i] = fill_candidate[i] && (candidate_place[i] < candidate_place[install_pick_idx]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      fill_ready <= '0;
+      for (int i = 0; i < NumTrk; i++) ready_wait[i] <= 0;
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        ready_wait[i] <= fill_ready[i] ? ready_wait[i] + 1 : 0;
+        if (ready_now[i]) begin
+          fill_ready[i] <= 1'b1;
+          fill_place[i] <= place_now[i];
+        end
+      end
+      if (rejoin) begin
+        fill_ready[install.rd_trk] <= 1'b1;
+        fill_place[install.rd_trk] <= 4 * cycle + 3;
+      end
+      if (fill_pick) fill_ready[install_pick_idx] <= 1'b0;
+    end
+  end
+
+  a_fill_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_pick |-> fill_candidate[install_pick_idx]);
+
+  a_fill_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_pick |-> (older_candidate == '0));
+
+  a_fill_order_count :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) int'(order_count) == $countones(fill_ready));
+
+  a_fill_order_head :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      order_stored |-> fill_ready[order_head] && busy[order_head] && !queued[order_head] &&
+      !timeout_due[order_head] && go_received[order_head] &&
+      (data_received[order_head] || expect_no_data[order_head]));
+
+  a_fill_order_empty_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort && $past(abort) |-> !order_stored);
+
+  for (genvar i = 0; i < NumTrk; i++) begin : g_order
+    a_fill_picked_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) ready_wait[i] < int'(FillPickBound));
   end
 
   // FILL BUFFER
@@ -484,12 +578,15 @@ bind iny_mshr_bank iny_mshr_chk u_mshr_chk (
     .queued          (queued_q),
     .orphaned        (orphaned_q),
     .timeout_due     (timeout_due_q),
-    .timeout_batch   (timeout_batch_q),
-    .timeout_head    (timeout_head_q),
-    .timeout_load    (timeout_load),
-    .timeout_ready   (timeout_ready),
+    .timeout_batch   (u_pick.timeout_batch_q),
+    .timeout_head    (u_pick.timeout_head_q),
+    .timeout_load    (u_pick.timeout_load),
+    .timeout_ready   (u_pick.timeout_ready),
     .pick_timeout    (pick_timeout),
-    .normal_ready    (normal_ready),
+    .normal_any      (u_pick.normal_any),
+    .order_stored    (u_pick.order_stored),
+    .order_head      (u_pick.order_head),
+    .order_count     (u_pick.order_count),
     .read_timeout_held(read_valid && read_timeout),
     .err_valid       (err_valid),
     .free_valid      (free_valid),

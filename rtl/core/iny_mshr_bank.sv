@@ -1,4 +1,4 @@
-// Read trackers of one bank with their line CAM, request queue, fill buffer and install pick.
+// Read trackers of one bank with their line CAM, request queue, fill buffer and install stage.
 module iny_mshr_bank
   import iny_pkg::*;
 #(
@@ -91,10 +91,6 @@ module iny_mshr_bank
     rd_trk_t     idx;
   } req_entry_t;
 
-  function automatic logic [NumTrk-1:0] lowest_onehot(logic [NumTrk-1:0] vector);
-    return vector & ~(vector - 1'b1);
-  endfunction
-
   function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
     rd_trk_t idx;
     idx = '0;
@@ -115,10 +111,6 @@ module iny_mshr_bank
   logic [NumTrk-1:0] poison_q;
   logic [NumTrk-1:0] orphaned_q;  // timed out, waits for its late messages
   logic [NumTrk-1:0] timeout_due_q;  // timed out, timeout install not yet picked
-  logic [NumTrk-1:0] timeout_batch_q;  // due timeouts loaded together, sent lowest index first
-  logic [NumTrk-1:0] timeout_head_q;  // lowest tracker of the batch
-  logic timeout_head_valid_q;
-  logic timeout_next_q;  // a ready timeout install goes ahead of a ready normal one
   logic [NumTrk-1:0] reads_fill_q;  // the last install taken reads the fill entry
   age_t age_q[NumTrk];
   go_state_e go_state_q[NumTrk];
@@ -496,89 +488,40 @@ module iny_mshr_bank
       };
 
   // INSTALL PICK
-  // A tracker may be picked in the cycle its last GO or data is applied. The pick reads the
-  // register file at once and is made only when the read stage is free or drains this cycle.
-  // While the link is down every busy tracker is picked, one per cycle, whatever it has received.
-  // A timed-out tracker sends its timeout install before the install of its late messages.
-  logic [NumTrk-1:0] normal_ready;
-  logic [NumTrk-1:0] normal_grant;
-  logic [NumTrk-1:0] install_grant;
-  logic              normal_any;
-  logic              read_free;
-  logic              read_valid;
-  logic              read_has_err;
-  logic              err_slot_free;
-  logic              timeout_ready;
-  logic              pick_timeout;
-  logic              pick_orphan;
+  // A fill may be picked in the cycle its last GO or data is applied. The pick reads the register
+  // file at once and is made only when the read stage is free or drains this cycle.
+  logic read_free;
+  logic read_valid;
+  logic read_has_err;
+  logic err_slot_free;
+  logic pick_timeout;
+  logic pick_orphan;
 
-  assign normal_ready = busy_q & ~queued_q & ((install_complete & ~timeout_due_q) | {NumTrk{abort}});
-  assign normal_any = (normal_ready != '0);
-
-  // A timeout install is picked only with the error slot free and not being filled, so it never
-  // holds the read stage while its TIMEOUT waits for the error lane, and fills can pass it.
   assign err_slot_free = !err_valid && !(install_taken && read_has_err);
-  assign timeout_ready = timeout_head_valid_q && !abort && err_slot_free;
 
-  // Timeout and normal installs alternate while both are ready. The late GO and data only reach
-  // the final select through the normal OR.
-  assign pick_timeout = timeout_ready && (timeout_next_q || !normal_any);
-  assign install_grant = pick_timeout ? timeout_head_q : normal_grant;
-  assign install_pick = (pick_timeout || normal_any) && read_free;
-  assign install_pick_idx = encode_onehot(install_grant);
-
-  // An abort before the timeout install went out answers the operation itself.
-  assign pick_orphan = !pick_timeout && ((normal_grant & orphaned_q & ~timeout_due_q) != '0);
-
-  iny_rr_arb #(
-      .Width(NumTrk)
-  ) u_install_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(normal_ready),
-      .advance(install_pick && !pick_timeout),
-      .grant  (normal_grant)
+  iny_mshr_pick u_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .busy            (busy_q),
+      .go_received     (go_q),
+      .data_done       (data_done),
+      .queued          (queued_q),
+      .orphaned        (orphaned_q),
+      .timeout_due     (timeout_due_q),
+      .rsp_valid       (rsp_valid),
+      .rsp_idx         (rsp_idx),
+      .data_valid      (data_valid),
+      .data_idx        (data_idx),
+      .read_free       (read_free),
+      .err_slot_free   (err_slot_free),
+      .timeout_taken   (timeout_taken),
+      .read_idx        (read_idx),
+      .install_pick    (install_pick),
+      .install_pick_idx(install_pick_idx),
+      .pick_timeout    (pick_timeout),
+      .pick_orphan     (pick_orphan)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      timeout_next_q <= 1'b0;
-    end else if (install_pick) begin
-      timeout_next_q <= !pick_timeout;
-    end
-  end
-
-  // TIMEOUT BATCH
-  // The bank loads its due timeouts only once its own batch is empty, so a later tick never
-  // overtakes an earlier one. The head is kept in a register to keep the batch search off the
-  // pick path.
-  logic [NumTrk-1:0] batch_rest;
-  logic              timeout_load;
-  logic              timeout_pick;
-
-  assign batch_rest   = timeout_batch_q & ~timeout_head_q;
-  assign timeout_load = !timeout_head_valid_q && (timeout_due_q != '0);
-  assign timeout_pick = install_pick && pick_timeout;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      timeout_batch_q      <= '0;
-      timeout_head_q       <= '0;
-      timeout_head_valid_q <= 1'b0;
-    end else if (abort) begin
-      timeout_batch_q      <= '0;
-      timeout_head_q       <= '0;
-      timeout_head_valid_q <= 1'b0;
-    end else if (timeout_load) begin
-      timeout_batch_q      <= timeout_due_q;
-      timeout_head_q       <= lowest_onehot(timeout_due_q);
-      timeout_head_valid_q <= 1'b1;
-    end else if (timeout_pick) begin
-      timeout_batch_q      <= batch_rest;
-      timeout_head_q       <= lowest_onehot(batch_rest);
-      timeout_head_valid_q <= (batch_rest != '0);
-    end
-  end
 
   // INSTALL READ STAGE
   // The register file output is captured when the install waits in S0, so a read is never repeated.
