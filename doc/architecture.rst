@@ -481,6 +481,30 @@ three cycles. With no other operation waiting in the banks, the first timeout in
 that has one in the same cycle, three cycles after the tick. The lowest of those banks logs first, and its head has
 the lowest CQID of the tick. The later events of the tick are interleaved over the banks.
 
+Install order
+^^^^^^^^^^^^^
+
+The install pick of each bank (``iny_mshr_pick``) takes its fills in the order they became complete. The order is a
+FIFO of tracker indexes in flops (``iny_multi_push_fifo``), with one entry per tracker of the bank, that takes up to
+four indexes per cycle in a fixed order:
+
+- GO lane 0, then GO lane 1. A GO enters its tracker when the data is already in or is applied in the same cycle.
+- The H2D Data lane. Data enters its tracker only when the GO came in an earlier cycle, so a tracker that gets both
+  messages in one cycle is entered once, on its GO lane.
+- A timed-out tracker whose timeout install S0 takes in this cycle, when its late messages are already in.
+
+A tracker with a timeout install due or in the read stage is not entered from the message lanes, because its normal
+install must follow the timeout install. It is entered when S0 takes that install instead, so it never blocks the
+head. A tracker is in the order at most once per use and leaves it at its pick, before it can retire, so 64 entries
+never overflow. Both H2D channels apply a message two cycles after its transfer, so the order by application is the
+order the host sees.
+
+The pick reads the head of the order, a 64-to-1 select of six bits from flops, with no search over the trackers. When
+the order is empty it takes the first fill completed on a GO or data lane in the same cycle, which keeps the pick in
+the cycle the last message is applied. The timeout lane stays out of that bypass because it depends on the S0 grant
+of the same cycle. While the link is down the order is held clear, nothing is entered, and the pick takes the lowest
+busy tracker not yet picked, one per cycle, whatever it has received.
+
 Write trackers
 --------------
 
@@ -751,11 +775,9 @@ a fill for any length of time, so a number of any width can wrap past it, and be
 deeper. A pick that is not taken is held, so the offer stays stable, and an older response that arrives meanwhile
 goes out next. Only a missing D2H Rsp credit or ready holds an offer.
 
-A snoop that parks on a fill waits for its install. Each bank installs one fill at a time, picked round robin among
-the fills with their GO and data, and alternating with the timeout installs while those are due. S0
-takes an install after at most four snoops. Under a burst of fills and snoops in one bank the last install can come
-40 cycles or more after its GO, which is longer than the window the interface specification gives. That window
-assumes an oldest-first install pick.
+A snoop that parks on a fill waits for its install. Each bank installs its fills one at a time in the order they
+became complete (see `Install order`_), alternating with the timeout installs while those are due, and S0 takes an
+install after at most four snoops. The install window of the interface specification follows from that order.
 
 A snoop decision in S3 and the issue of an evict request, or its pull commit, never fall in one cycle for the same
 write tracker: the bank names the tracker on ``wt.snoop_valid`` and the write-tracker unit holds both for that cycle.

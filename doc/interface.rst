@@ -1138,19 +1138,31 @@ bank stages and the response stage follow, and at D2H Rsp each waiting turn
 takes at most 9 counted cycles.
 
 From its H2D Req the latency of a waiting-class snoop also contains the
-wait for the host's H2D messages and for the install. Each bank installs
-its fills one at a time, oldest first by the transfer of the last of their
-GO and H2D Data, and S0 takes a waiting install after at most four snoops.
+wait for the host's H2D messages and for the install. A fill is complete
+once its GO and its H2D Data have both transferred, or its GO alone for
+RdOwnNoData. Each bank installs its complete fills one at a time, in the
+order in which they became complete. Fills of one bank that became
+complete in the same cycle go in the order of the message that completed
+them: H2D Rsp lane 0, H2D Rsp lane 1, then H2D Data. Both messages reach
+a read tracker two cycles after they transfer, so this order is the same
+at the ports and inside the block. S0 takes a waiting install after at
+most four snoops.
+
 With room in the bank's data queue, the install of a fill leaves S3 within
-``10 + 5 r`` cycles of the transfer of its last GO or H2D Data, where ``r``
-is the number of fills of the same bank whose last message transferred
-earlier and that are not yet installed. While read trackers of the bank
-have timeout installs due, one timeout install can go ahead of each of
-those fills and of the fill itself, so the window grows to ``15 + 10 r``
-cycles. Until then a snoop whose lookup finds the GO parks, so the fill
-counts as pending for the whole window.
-Applying the message to its tracker takes at most 16 cycles (see
-`Credits`_), and the install is not part of that.
+``10 + 5 r`` cycles of the transfer of its last GO or H2D Data. Here ``r``
+is the number of fills of the same bank that are ahead of it in that order
+and have not left S3 when its last message transfers. While read trackers
+of the bank have timeout installs due, one timeout install can go ahead of
+each of those fills and of the fill itself, so the window grows to
+``15 + 10 r`` cycles. Until then a snoop whose lookup finds the GO parks,
+so the fill counts as pending for the whole window.
+
+A read tracker that has timed out installs its late fill only after its
+timeout install. If the last message of that fill transfers before S0 has
+taken the timeout install, the fill joins the order in the cycle S0 takes
+it, behind the fills completed in that cycle, and its window runs from
+that cycle. S0 always takes the timeout install before the SLVERR of the
+operation leaves on R or B.
 
 Bogus
 -----
@@ -1995,11 +2007,14 @@ logs, the one accepted first, or on the lower lane in the same cycle, is
 recorded. Events of different sources reach the log after internal delays
 that differ, so for two events of different sources whose causes (message
 accepted, tick, data read) lie within 32 cycles of each other, which one is
-recorded is not specified. Causes further apart are recorded in order, with
-one exception: the TIMEOUT of a read tracker is logged when its timeout
-install enters the bank, which can wait behind other operations of the
-bank. Counts and status bits take every error that reaches the log,
-recorded or not.
+recorded is not specified. Causes further apart are recorded in order,
+except for events that a read tracker logs when one of its installs enters
+the bank, because an install can wait behind other operations of the bank.
+These are the TIMEOUT of a read tracker, logged with its timeout install,
+and the GO_ERR and POISON_RECEIVED of a read fill, logged with the install
+of the fill, which waits for the fills ahead of it (see `Snoop latency`_).
+Counts and status bits take every error that reaches the log, recorded or
+not.
 
 Targets
 =======

@@ -83,16 +83,16 @@ specification, and a snoop over it fails the test.
 
 | measure | make target, test | result | target |
 | --- | --- | --- | --- |
-| Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.32 GB/s, 93.1% | 92%, PASS |
-| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 82.8% / 27.6% | 80%, PASS / MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.3% / 54.4% | 80%, PASS / MISS |
-| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 15 cycles | 16 / 64, PASS |
-| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 14 cycles | 16 / 64, PASS |
+| Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.42 GB/s, 93.4% | 92%, PASS |
+| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 83.0% / 27.7% | 80%, PASS / MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.9% / 54.5% | 80%, PASS / MISS |
+| Snoop latency under the mixed load | `make test`, `mixed_bw` | 12 / 11 cycles | 16 / 64, PASS |
+| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 13 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `make test`, `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
 | Same, snoops aimed at pending fills | `make test`, `snoop_fill_1` | 10 / 52 cycles | 16 / 64, PASS |
-| Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 11 / 40 cycles | 16 / 64, PASS |
+| Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 12 / 33 cycles | 16 / 64, PASS |
 | Same, four ports at full rate on the lines of one set | `make test`, `set_stream_1` | 10 / 15 cycles | 16 / 64, PASS |
-| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 9 (2 snoops with no fill pending) / 75 cycles | 16 / 64, PASS / MISS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 8 (4 snoops with no fill pending) / 82 cycles | 16 / 64, PASS / MISS |
 | Hit burst into one port | `make test`, `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
@@ -116,8 +116,8 @@ specification, and a snoop over it fails the test.
 
 | item | reason |
 | --- | --- |
-| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.6% in `mixed_bw` and 54.4% in `mixed_wr_200`. |
-| Snoop latency in `go_snoop_r3_2`: 75 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
+| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.7% in `mixed_bw` and 54.5% in `mixed_wr_200`. |
+| Snoop latency in `go_snoop_r3_2`: 82 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. Each bank now installs its fills in the order they became complete, and that did not move the figure. Seeds 2 to 5 of the same command line give 82, 79, 73 and 81 cycles, against 75, 81, 83 and 79 with the round-robin pick before it. In the `+snoop_phases` trace of `go_snoop_r3_2` the 26 slowest snoops spend 60 cycles on average waiting at D2H Rsp for a waiting-class turn, 23 in the bank (the wait for H2D Data after the GO and the install included) and 5 before the bank, so the next change is the waiting-class turn at D2H Rsp, not the install order. Every snoop passes the bound of its class. The mixed load meets both figures, but the fast-class maximum of `mixed_bw` went from 10 to 12 cycles with the new order (seeds 2 to 4 give 10, 10 and 11). Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -557 ps worst setup slack and -85.8 ns in all on the full build, measured on the RTL before the S2 flag read. The write-tracker grant gave -1,107 ps, the entries held per bank -794 ps, and the registered retire pick -557 ps, the second attempt at this clock. Every path over -542 ps started at the S3 write-tracker index of a tag bank, which selected the matched tracker's flags 80-to-1; the S2 flag read of this release moves that select ahead of S3, and `make synth` has not run on it. The link state of `iny_maint` reaches the same S3 registers at -542 ps (`link_state_to_tag_s3`), so the shared end of these paths is the limit: the S3 decision of an operation, its state write forwarded into S2 of a younger operation of the set, that operation's victim choice and its S3 evict and victim registers. One net of it, the state write mask of one way driving the state macros, is unbuffered and takes about 565 ps. The next change lets S2 take the written way and the set match from S3 registers, so that only the new state, the LRU touch and the tag write come from the decision. |
 | `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried (macro cluster size and diameter, buffer distance, macro boundary weight) fixed it, so the second attempt was not run. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt and has not run on its changed RTL. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
