@@ -26,8 +26,22 @@ lists it with the known issues.
 Top-level tests
 ===============
 
-Traffic and bandwidth
----------------------
+The directed tests under each heading below are in the harness file of that
+feature (``dv/sim/iny_dir_*.cpp``), and the steps they share are in
+``dv/sim/iny_dir_common.cpp``.
+
+Six of them (``link_down_fence_1``, ``ecc_count_once_1``,
+``illegal_storm_1``, ``weak_cap_wake_1``, ``snoop_rsp_count_1`` and
+``read_tracker_after_hold_1``) put an event on the edge of a resource
+change: a link-down while a fence or a full port holds work, an ECC error
+on a read that waits for its return slot, illegal messages under load, a
+weak write that waits at its cap, and snoops that wait while their
+trackers are reused. Where the edge falls depends on the pipeline, so each
+test sweeps the timing over several cycles and prints the offsets it
+reached.
+
+AXI ports and bursts
+--------------------
 
 .. list-table::
    :header-rows: 1
@@ -36,10 +50,6 @@ Traffic and bandwidth
    * - test
      - what it checks
      - specification
-   * - ``stream_rd_bw``
-     - Sequential reads on four ports at 600 ns host latency. H2D data
-       bandwidth against the 92% target.
-     - Targets
    * - ``rd_hit_miss_1``, ``_2``
      - Hot and fresh lines with every burst type, read data against the
        model.
@@ -59,34 +69,9 @@ Traffic and bandwidth
      - Write bursts crossing two or three 1 KiB boundaries in every beat size
        and write class, read back.
      - Bursts and line operations
-   * - ``victim_beside_pending_1``
-     - A miss finds its victim beside a way whose fill is held.
-     - Victims
-   * - ``hit_burst_1``
-     - 4 KiB read bursts that hit, one line per cycle into one port.
-     - Targets
-   * - ``hit_under_miss_id_1``
-     - Hits on other IDs of a port return while a miss on one ID is held.
-       Prints the hit latency with and without the miss.
-     - Order of responses
-   * - ``mixed_bw``, ``mixed_wr_200``
-     - Read misses, dirty evictions, weak writes and snoops. Bandwidth in
-       both directions and snoop latency against the targets.
-     - Targets
-   * - ``wo_fence_3``, ``_4``
-     - Weak packet writes, then a descriptor on an ordered ID.
-     - Ordered IDs
-   * - ``set_stream_1``, ``_2``
-     - Four ports at full rate with every class on 24 lines of one set,
-       with snoops of the same lines.
-     - Where requests meet
-   * - ``set_hit_stream_1``
-     - Reads that hit 16 lines of one set from four ports return one line
-       per cycle.
-     - Targets
 
-Snoops and races
-----------------
+Tag pipeline and replay
+-----------------------
 
 .. list-table::
    :header-rows: 1
@@ -95,51 +80,17 @@ Snoops and races
    * - test
      - what it checks
      - specification
-   * - ``snoop_cached_1``, ``snoop_fill_1``
-     - Snoops of recently given lines and of lines with a fill pending.
-     - Snoops
-   * - ``go_snoop_r3_1``, ``_2``, ``go_snoop_stalled_1``, ``_2``
-     - A GO followed at once by a snoop of its line, with H2D Rsp stalled
-       (design review R3).
-     - Port ordering rule
-   * - ``evict_snoop_race_11``, ``_12``
-     - Snoops meeting evicts of the same line, Bogus data.
-     - Bogus
-   * - ``retire_window_1``
-     - A write tracker retiring while a read or snoop of its line is in S1
-       to S3 (design review R2).
-     - Where requests meet
-   * - ``cancel_evict_1``, ``evict_vs_snoop_1``
-     - A snoop of an evict whose request is held by credits, and credits
-       returned around the snoop (design review R4).
-     - Snoops
    * - ``replay_admission_1``, ``_2``
      - One bank with every read tracker busy and a full replay buffer
        (design review R1).
      - Resource rules
-   * - ``rmw_snoop_lat_1``
-     - Snoop latency beside partial ownership writes hitting M lines.
-     - Targets
+   * - ``set_stream_1``, ``_2``
+     - Four ports at full rate with every class on 24 lines of one set,
+       with snoops of the same lines.
+     - Where requests meet
    * - ``snoop_burst_set_1``
      - Fills of one set snooped at their GO, beside snoops of cached lines
        of the set (design review R16).
-     - Snoop latency
-   * - ``snoop_wake_burst_1``
-     - 32 snoops, eight per bank, parked on fills whose H2D Data the host
-       holds, woken within about 40 cycles while new snoops of cached lines
-       arrive one per cycle. Each parked snoop is answered after its data
-       and is judged in the waiting class.
-     - Snoop latency
-   * - ``snoop_wait_turn_1``
-     - A new snoop of bank 0 in every cycle while three rounds of eight
-       snoops of the bank wake from their fills. Each woken snoop is
-       answered within its waiting bound and before the new snoops stop.
-     - Snoop latency
-   * - ``snoop_rsp_credits_1``
-     - D2H Rsp credits withheld for 300 cycles with fast and parked snoops
-       queued, then ``d2h_rsp_ready`` held low, then random ready with late
-       credit returns. Once credits return, fast-class responses leave
-       oldest first.
      - Snoop latency
    * - ``park_chain_read_1``, ``_2``
      - A read of a line 0 to 4 cycles behind a write parked on the
@@ -147,16 +98,12 @@ Snoops and races
        cycles after the GO_WritePull that lets the parked chain replay
        (design review R14).
      - Where requests meet
-   * - ``snoop_own_hit_1`` to ``_3``
-     - In every cycle from 4 before to 10 after an ownership-write hit on X
-       in E: a snoop of X, a snoop of Y in the same set, or a read miss of
-       the set whose next victim is X. Also a snoop of X around a snoop
-       that changes the state of Y. X and Y are written and read again
-       afterwards (design review R15).
-     - Where requests meet, Snoops
+   * - ``victim_beside_pending_1``
+     - A miss finds its victim beside a way whose fill is held.
+     - Victims
 
-Errors and timeouts
--------------------
+Read trackers and fills
+-----------------------
 
 .. list-table::
    :header-rows: 1
@@ -165,90 +112,15 @@ Errors and timeouts
    * - test
      - what it checks
      - specification
-   * - ``go_i_err_1``, ``_2``
-     - GO-I and GO-Err on reads, GO_ERR_WritePull on writes.
-     - GO on a read, Error handling summary
-   * - ``poison_h2d_1``
-     - Poisoned H2D Data: SLVERR, POISON_RECEIVED with its CQID, poisoned
-       snoop data.
-     - Data array ECC, Error classes
-   * - ``ecc_single_1``, ``ecc_double_hit_1``, ``ecc_double_victim_1``,
-       ``ecc_double_snoop_1``
-     - Errors injected over APB: single-bit correction and count, double-bit
-       poisoning on AXI reads, DirtyEvict data and snoop data.
-     - Data array ECC, Register map
-   * - ``timeout_rd_any_1``, ``timeout_rd_shared_1``, ``timeout_rd_own_1``,
-       ``timeout_rd_own_nodata_1``, ``timeout_strong_write_1``,
-       ``timeout_weak_write_1``, ``timeout_clflush_1``,
-       ``timeout_cache_flushed_1``
-     - Timeout of each tracker class: SLVERR inside the window, TIMEOUT
-       logged with CQID and line, ORPHAN_COUNT, later operations on the line
-       (design review R6).
-     - Timeouts
-   * - ``late_go_m_1``, ``late_go_e_1``, ``late_go_s_1``, ``late_go_i_1``,
-       ``late_go_err_1``, ``late_go_writepull_1``,
-       ``late_go_writepull_drop_1``, ``late_extcmp_1``
-     - Every late answer to an orphan. A late GO-M line reaches the host
-       exactly once (design review S2).
-     - Timeouts, Illegal and late messages
-   * - ``late_duplicate_1``, ``orphan_count_1``
-     - A second late message is dropped and logged. ORPHAN_COUNT follows
-       three orphans down to zero.
+   * - ``read_tracker_after_hold_1``
+     - A bank 1 read waits for its answer while five kinds of illegal H2D
+       Rsp name its CQID, and bank 0 misses reach the port in every cycle
+       from 3 before to 6 after each message. Every miss completes, each
+       message is logged against the waiting read, and that read completes.
      - Illegal and late messages
-   * - ``fence_orphan_1``, ``flush_orphan_1``
-     - An ordered write behind an orphaned weak write, and a whole-cache
-       flush with an orphan present, both end in bounded cycles (design
-       review S3).
-     - Timeouts, Whole-cache flush
-   * - ``rd_hit_miss_tick_3``, ``rw_many_sets_tick_4``
-     - Normal traffic with a timeout tick far above the host latency. No
-       tracker may time out.
-     - Timeouts
-   * - ``ecc_four_banks_1``
-     - One double-bit and one single-bit line in each bank, read by all four
-       ports at once in every bank each round. Every read counts once in its
-       class, and the log registers match the error log model.
-     - Data array ECC, Error classes
-   * - ``write_timeout_bulk_1``
-     - 64 strong and weak writes time out on one tick with the host holding
-       every write-class answer. SLVERR inside the widened bound, 64 TIMEOUT
-       events, ORPHAN_COUNT, then the late answers reach host memory once.
-     - Timeouts
-   * - ``rd_timeout_bank_1``, ``rd_timeout_banks_1``
-     - The host holds the answers of all 64 read trackers of one bank, then
-       of all 256. The ticks start once every request is out, so each bank's
-       trackers time out on one tick. Every SLVERR falls inside the window of
-       the bound model (``dv/model/iny_timeout_bound``), 14 cycles wider for
-       each other tracker of the bank, with R order within an ID allowed for.
-       TIMEOUT is logged for each with the lowest CQID recorded, and the late
-       answers free every orphan (design review H6).
-     - Timeouts, Error classes
-   * - ``rd_timeout_fills_1``, ``_2``
-     - 48 read trackers of banks 0 and 1 time out on one tick while 16 fills
-       of other lines in each of the four banks complete among the timeout
-       installs. Each fill line is snooped just after the install window of
-       the snoop-bound model, ``15 + 10 r`` in banks 0 and 1 and
-       ``10 + 5 r`` in banks 2 and 3, and the snoop must meet the fast-class
-       bound (design review H5).
-     - Timeouts, Snoop latency
-   * - ``illegal_rsp_busy_1``
-     - H2D Rsp opcodes and GO states outside the enums or not allowed by the
-       request, and H2D Data for a write tracker, sent to busy trackers. Each
-       is logged with the tracker's CQID and line, and both requests then
-       complete.
-     - Illegal and late messages, Error classes
-   * - ``illegal_busy_read_1`` to ``_3``,
-       ``illegal_busy_clflush_1`` to ``_3``
-     - An H2D Rsp that a held RdAny, or a held CLFlush, does not allow,
-       with one operation into each bank from 8 cycles before to 8 cycles
-       after it: read misses, ownership writes that miss or hit E, strong
-       and weak write misses. Every operation completes while the tracker
-       waits, and the message is logged once with the tracker's CQID and
-       line.
-     - Illegal and late messages, Error classes
 
-Maintenance, registers and recovery
------------------------------------
+Write trackers and evictions
+----------------------------
 
 .. list-table::
    :header-rows: 1
@@ -257,44 +129,13 @@ Maintenance, registers and recovery
    * - test
      - what it checks
      - specification
-   * - ``flush_traffic_1``
-     - Whole-cache flush under traffic and snoops. CacheFlushed exactly
-       once, after every dirty line reached the host (design review R5).
-     - Whole-cache flush
-   * - ``clflush_states_1``
-     - CLFlush of M, E, S and I lines and of lines with a fill or an evict
-       pending.
-     - D2H requests per line operation
-   * - ``apb_registers_1``, ``irq_event_wins_1``
-     - Every register through the header's offsets, access types, reset
-       values, strobes and unmapped addresses. The W1C of IRQ_STATUS and the
-       event-wins rule.
-     - Registers
-   * - ``link_down_slverr_1``, ``_2``
-     - AXI accesses with the link down after the sweep, then link-up.
-     - Reset and link recovery
-   * - ``reset_traffic_1``, ``_2``, ``reset_mid_traffic_1``,
-       ``link_down_mid_traffic_1``
-     - Block reset and link-down in mid-traffic, checked cycle by cycle
-       against the recovery timing (design review R7).
-     - Recovery timing
-   * - ``reset_first_access_1``
-     - An access on every AXI port and link channel in the first cycle after
-       reset, after the sweep and after activation.
-     - Recovery timing
-   * - ``dirty_lost_sweep_1``
-     - M lines and an unsent DirtyEvict lost by link-down recovery, counted
-       in DIRTY_LOST.
-     - Reset and link recovery
-   * - ``link_down_twice_1``
-     - Reads and writes of every class wait with D2H Req credits at zero
-       through two link-downs, and one port holds back its W data until
-       after the second activation. Every operation accepted before the
-       second activation fails and none of its lines is requested again.
-     - Reset and link recovery
+   * - ``retire_window_1``
+     - A write tracker retiring while a read or snoop of its line is in S1
+       to S3 (design review R2).
+     - Where requests meet
 
-Write trackers and CQIDs
-------------------------
+Write trackers waiting for a CQID
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests hold write-class answers at the host (``hold_writes``) or D2H
 Req credits at zero, so that write trackers wait without a CQID.
@@ -326,11 +167,6 @@ Req credits at zero, so that write trackers wait without a CQID.
        after it is bound to an ItoMWr. Logged with address 0, then with the
        new line, and the ItoMWr is not disturbed.
      - Illegal and late messages
-   * - ``link_down_unbound_1``
-     - Link-down with every CQID bound and dirty victims and strong writes
-       waiting for one. SLVERR for all, DIRTY_LOST once per dirty line, and
-       64 CQIDs free afterwards.
-     - Reset and link recovery
    * - ``write_stall_reads_1``
      - The host answers reads but no write-class requests. 64 strong writes
        time out, 16 misses take the spare trackers, and reads of the M lines
@@ -349,128 +185,8 @@ Req credits at zero, so that write trackers wait without a CQID.
        wait for a tracker until link recovery fails them.
      - Timeouts
 
-Races at resource limits
-------------------------
-
-These tests put an event on the edge of a resource change: a link-down
-while a fence or a full port holds work, an ECC error on a read that waits
-for its return slot, illegal messages under load, a weak write that waits
-at its cap, and snoops that wait while their trackers are reused. Where the
-edge falls depends on the pipeline, so each test sweeps the timing over
-several cycles and prints the offsets it reached.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 52 20
-
-   * - test
-     - what it checks
-     - specification
-   * - ``link_down_fence_1``
-     - A held WOWrInvF and a descriptor on an ordered ID with its W data
-       held back. link_up drops and rises during the sweep, and the W data
-       goes in from before the rise to 8 cycles after the ports open. Both
-       writes fail, the descriptor is never requested and host memory keeps
-       the old one. A 16-line read burst that waits in a full port at a
-       link-down returns SLVERR and zero data on all 16 beats.
-     - Reset and link recovery, Ordered IDs
-   * - ``ecc_count_once_1``
-     - A single-bit and a double-bit error in bank 0, each read on port 0
-       among 0 to 31 hits of banks 1 to 3, with and without R
-       backpressure. ERR_COUNT0 or ERR_COUNT1 goes up by exactly one per
-       read.
-     - Data array ECC
-   * - ``illegal_storm_1``
-     - WritePull for an unanswered read's CQID every other cycle for 10,000
-       cycles while four ports stream reads. Reads keep completing (no gap
-       of 2,000 cycles), the rate is reported against the same stream
-       without the storm, ILLEGAL_MESSAGE counts every message and every
-       sampled first-error record names the read.
-     - Illegal and late messages
-   * - ``weak_cap_wake_1``
-     - WEAK_WRITE_CAP at 1, the first ExtCmp from 4 cycles before to 4
-       after the second weak write's last W beat. Both B return with OKAY
-       and the second request follows the first ExtCmp. Then one and two
-       weak writes time out while holding the cap, and a weak write waiting
-       behind them must issue and complete once the cap is raised, or once
-       the late answers of the orphans arrive.
-     - Resource rules, Timeouts
-   * - ``snoop_rsp_count_1``
-     - One D2H Rsp per snoop for a lone snoop, for 32 back-to-back snoops
-       over the four banks, and for a snoop that waits for an install while
-       other snoops reuse the trackers, with a new snoop landing from 16
-       cycles before to 4 after the install. After a link-down with a D2H
-       Rsp held on offer, no answer carries an old UQID.
-     - Snoops, Snoop latency
-   * - ``read_tracker_after_hold_1``
-     - A bank 1 read waits for its answer while five kinds of illegal H2D
-       Rsp name its CQID, and bank 0 misses reach the port in every cycle
-       from 3 before to 6 after each message. Every miss completes, each
-       message is logged against the waiting read, and that read completes.
-     - Illegal and late messages
-
-Illegal drops and first-error ties
-----------------------------------
-
-An illegal message leaves its tracker as it was. These tests check that a
-GO_WritePull_Drop changes nothing until the legal answer arrives, and which
-error ERR_FIRST keeps when several reach the log together.
-
-For a tie of timeouts we allocate the trackers while ``TIMEOUT_TICK`` is 0,
-so their ages stay 0, and then write the tick. Part of the first batch,
-the lowest CQID among them first, is answered before a second batch is
-issued, so a young tracker can hold the lowest CQID of the tick. The host
-holds every other answer and no other operation runs in the banks. The
-expected record comes from the error-log model, which orders the trackers
-of one tick by CQID and puts unbound write trackers last. Each round prints
-how many trackers timed out within half a tick of the first timeout, and
-fails when that is not all of them or fewer than two.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 52 20
-
-   * - test
-     - what it checks
-     - specification
-   * - ``drop_then_answer_1``, ``_2``
-     - GO_WritePull_Drop for a DirtyEvict (ahead of a strong write of its M
-       line), a WrInv, an ItoMWr and a RdOwn, twice each. For 400 cycles
-       after the drop there is no data, no new request for the line and no
-       AXI answer, and one ILLEGAL_DROP names the CQID and line. The held
-       legal answer then completes the write with OKAY. The pull data and
-       host memory hold the data written, and the RdOwn line, read back
-       and flushed, holds the fill merged with the write.
-     - Illegal and late messages, Pulls and D2H Data
-   * - ``drop_free_cqid_1``
-     - GO_WritePull_Drop and one other opcode for a free read CQID, an
-       unbound write CQID, a CLFlush CQID, CacheFlushed, a CQID above 324,
-       and the CQIDs of a read, a strong write, a weak write and a CLFlush
-       that have just retired. Each is one ILLEGAL_MESSAGE with its CQID
-       and address 0, and nothing is answered.
-     - Illegal and late messages, Error classes
-   * - ``err_first_tie_1``, ``_2``
-     - Two illegal messages accepted together: free CQIDs on both H2D Rsp
-       lanes (the lower CQID on either lane), an illegal drop for a held
-       RdAny and a free-CQID message on the other lane, both orders, and an
-       H2D Rsp with H2D Data. ERR_FIRST holds the message accepted first
-       (lane 0, then lane 1, then H2D Data), whatever the classes. Three
-       rounds of read misses in two to four banks, one to three in each,
-       and two rounds of three or four CLFlush writes of I lines, time out on
-       one tick. ERR_FIRST holds the lowest CQID of the tick.
-     - Error classes, Timeouts
-   * - ``wr_timeout_tie_1``, ``_2``
-     - Two rounds of two to eight strong and weak writes, full and
-       partial, time out on one tick, and ERR_FIRST holds the lowest CQID.
-       Then 64 bound and 4 to 8 unbound strong writes time out on one tick,
-       and the lowest bound CQID is recorded. Last, 64 bound trackers aged
-       ahead time out three or four ticks before 2 to 6 unbound ones, and
-       the second tick records ID 4095 with the line of one of them. Every
-       unbound write sends its request once after the late answers.
-     - Error classes, Timeouts
-
 Write-tracker entries held by the banks
----------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests drive from the ports the cases of design review rows R27 to R31
 and check every address and data word at the host.
@@ -491,22 +207,6 @@ and check every address and data word at the host.
        writes. One request each, pull data and host memory equal to the
        data written, one victim with its M data (R27).
      - D2H requests per line operation, Victims
-   * - ``weak_cap_fence_1``
-     - Eight weak writes over the four banks and a strong descriptor on an
-       ordered ID, at WEAK_WRITE_CAP 1, 2 and 3 and with the cap written
-       from 3 to 1, 3 to 2 and 2 to 1 while the packets are held at the
-       host. Every write completes with OKAY, the descriptor's request
-       follows the last packet answer, and no weak request goes out with
-       more weak requests certainly open than the cap in force (R28).
-     - Ordered IDs, Resource rules
-   * - ``flush_idle_dirty_1``
-     - A whole-cache flush after ownership writes, read misses and weak
-       writes in every bank and 5,000 idle cycles, and a flush of 256 M
-       lines (16 ways of four sets in every bank). DONE without ERROR, one
-       CacheFlushed with CQID 324 and address 0 after the GO_WritePull of
-       every DirtyEvict, every M line evicted once with its data, no
-       message for clean lines, and every line a miss afterwards (R29).
-     - Whole-cache flush
    * - ``idle_tick_writes_1``
      - TIMEOUT_TICK 64, idles of 20,000, 1,361 and 50,000 cycles, then weak
        and strong writes, full and partial, and a read miss with an M
@@ -514,15 +214,6 @@ and check every address and data word at the host.
        stays low in every cycle and every operation completes with OKAY
        (R30).
      - Timeouts
-   * - ``weak_stream_reads_1``
-     - Four ports read 64 cached lines of one bank, first alone and then
-       beside full weak writes of fresh lines of that bank at
-       WEAK_WRITE_CAP 4. A bank looks up one operation per cycle and each
-       weak write takes one lookup, so the reads must keep at least their
-       rate alone less the weak requests per cycle less 0.02, and reach
-       0.90 lines per cycle alone. Every write completes and the cap holds
-       (R31).
-     - Snoop latency, Resource rules
    * - ``held_entry_cases_1``
      - Weak writes to M and E lines at WEAK_WRITE_CAP 1 and 32 under each
        clean victim policy, then 100 weak writes. A weak write behind a
@@ -537,68 +228,8 @@ and check every address and data word at the host.
        and the weak and strong data reach host memory.
      - Resource rules, CQID map, Allocation disabled
 
-Trackers in their last cycles
------------------------------
-
-These tests put an operation on a line in the cycles where the line's tracker
-is orphaned, retires or is aborted, and two snoops of one line against an
-issued DirtyEvict. The block gives no port event at the tick, so the orphan
-sweeps find it from the answers. Reads that park on the tracker are woken by
-its orphaning and all answer in one cycle, and the first read answered in
-another cycle is the first one failed by its own lookup. Each sweep prints the
-offsets it reached around that read and fails when one from 4 before to 4
-after is missing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 52 20
-
-   * - test
-     - what it checks
-     - specification
-   * - ``rt_tick_orphan_window_1``
-     - Two or three read trackers of one bank, or two in each of two banks,
-       allocated at TIMEOUT_TICK 0 with their answers held, time out on one
-       tick of 16 cycles. A read of the line of the highest CQID of each
-       bank is accepted at every cycle from 10 before to 5 after the first
-       read failed by its own lookup, with a read hit behind it on its ID.
-       The read fails with SLVERR and zero data and sends no D2H request,
-       within 200 cycles or with its tracker's timeout (8 ticks, 16 cycles
-       and 14 for each other tracker of the bank), long before the late
-       answers. The hit follows it with OKAY. TIMEOUT and ORPHAN_COUNT
-       match the error-log model before and after the late answers.
-     - Where requests meet, Timeouts
-   * - ``clflush_orphan_window_1``
-     - The same sweep with two to four CLFlush trackers (flush writes of
-       uncached lines whose GO-I the host holds). Then a read of a flushed
-       line is accepted at every cycle from 8 before to 24 after the GO-I.
-       The flush completes with OKAY at its GO-I, and the read returns OKAY
-       within 600 cycles after one RdAny that follows the GO-I.
-     - Where requests meet, Timeouts
-   * - ``snoop_pair_data_left_1``
-     - An M line whose DirtyEvict has gone out ahead of a strong write,
-       with the host holding the answers, gets SnpData then SnpInv, or
-       SnpInv then SnpInv, accepted 1, 2 and 3 cycles apart. The host
-       model sends these in a directed mode, because the specification
-       says a host never does and answers the second from the state the
-       first left. The first snoop answers RspIFwdM with the M data, the
-       second RspIHitI without data, the DirtyEvict pull carries Bogus 1,
-       the M data reaches the host once with Bogus 0 and nothing is
-       logged.
-     - Snoops, Bogus, Where requests meet
-   * - ``link_down_tracker_window_1``
-     - A read without its GO, a strong write, a CLFlush and a read whose GO
-       has arrived hold their lines. Reads of the four lines are accepted
-       0 to 12 cycles before link_up falls, and in other rounds snoops of
-       them 1 to 15 cycles before. Every AXI operation fails with SLVERR
-       within 200 cycles after the ports open, a snoop answers RspIHitI
-       before the fall or not at all, and the snoop of the read with its GO
-       never answers. After recovery the log is empty and each line is
-       read again with one RdAny.
-     - Reset and link recovery, Snoops
-
 Windows around tracker events
------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tag bank decides a snoop or an AXI operation on the flags of the tracker its
 line matched, and those flags change as the tracker issues its request, takes
@@ -701,6 +332,426 @@ answered, with SLVERR exactly where the specification fails it.
      - The same for the RdOwn and RdOwnNoData of partial and full ownership
        writes (GO-E, GO-M, GO-Err), the install seen as the B.
      - GO on a read, Snoops
+
+Snoops
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``snoop_cached_1``, ``snoop_fill_1``
+     - Snoops of recently given lines and of lines with a fill pending.
+     - Snoops
+   * - ``go_snoop_r3_1``, ``_2``, ``go_snoop_stalled_1``, ``_2``
+     - A GO followed at once by a snoop of its line, with H2D Rsp stalled
+       (design review R3).
+     - Port ordering rule
+   * - ``evict_snoop_race_11``, ``_12``
+     - Snoops meeting evicts of the same line, Bogus data.
+     - Bogus
+   * - ``cancel_evict_1``, ``evict_vs_snoop_1``
+     - A snoop of an evict whose request is held by credits, and credits
+       returned around the snoop (design review R4).
+     - Snoops
+   * - ``snoop_wake_burst_1``
+     - 32 snoops, eight per bank, parked on fills whose H2D Data the host
+       holds, woken within about 40 cycles while new snoops of cached lines
+       arrive one per cycle. Each parked snoop is answered after its data
+       and is judged in the waiting class.
+     - Snoop latency
+   * - ``snoop_wait_turn_1``
+     - A new snoop of bank 0 in every cycle while three rounds of eight
+       snoops of the bank wake from their fills. Each woken snoop is
+       answered within its waiting bound and before the new snoops stop.
+     - Snoop latency
+   * - ``snoop_rsp_credits_1``
+     - D2H Rsp credits withheld for 300 cycles with fast and parked snoops
+       queued, then ``d2h_rsp_ready`` held low, then random ready with late
+       credit returns. Once credits return, fast-class responses leave
+       oldest first.
+     - Snoop latency
+   * - ``snoop_own_hit_1`` to ``_3``
+     - In every cycle from 4 before to 10 after an ownership-write hit on X
+       in E: a snoop of X, a snoop of Y in the same set, or a read miss of
+       the set whose next victim is X. Also a snoop of X around a snoop
+       that changes the state of Y. X and Y are written and read again
+       afterwards (design review R15).
+     - Where requests meet, Snoops
+   * - ``snoop_rsp_count_1``
+     - One D2H Rsp per snoop for a lone snoop, for 32 back-to-back snoops
+       over the four banks, and for a snoop that waits for an install while
+       other snoops reuse the trackers, with a new snoop landing from 16
+       cycles before to 4 after the install. After a link-down with a D2H
+       Rsp held on offer, no answer carries an old UQID.
+     - Snoops, Snoop latency
+   * - ``snoop_pair_data_left_1``
+     - An M line whose DirtyEvict has gone out ahead of a strong write,
+       with the host holding the answers, gets SnpData then SnpInv, or
+       SnpInv then SnpInv, accepted 1, 2 and 3 cycles apart. The host
+       model sends these in a directed mode, because the specification
+       says a host never does and answers the second from the state the
+       first left. The first snoop answers RspIFwdM with the M data, the
+       second RspIHitI without data, the DirtyEvict pull carries Bogus 1,
+       the M data reaches the host once with Bogus 0 and nothing is
+       logged.
+     - Snoops, Bogus, Where requests meet
+
+Ordering and fences
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``hit_under_miss_id_1``
+     - Hits on other IDs of a port return while a miss on one ID is held.
+       Prints the hit latency with and without the miss.
+     - Order of responses
+   * - ``wo_fence_3``, ``_4``
+     - Weak packet writes, then a descriptor on an ordered ID.
+     - Ordered IDs
+   * - ``weak_cap_wake_1``
+     - WEAK_WRITE_CAP at 1, the first ExtCmp from 4 cycles before to 4
+       after the second weak write's last W beat. Both B return with OKAY
+       and the second request follows the first ExtCmp. Then one and two
+       weak writes time out while holding the cap, and a weak write waiting
+       behind them must issue and complete once the cap is raised, or once
+       the late answers of the orphans arrive.
+     - Resource rules, Timeouts
+   * - ``weak_cap_fence_1``
+     - Eight weak writes over the four banks and a strong descriptor on an
+       ordered ID, at WEAK_WRITE_CAP 1, 2 and 3 and with the cap written
+       from 3 to 1, 3 to 2 and 2 to 1 while the packets are held at the
+       host. Every write completes with OKAY, the descriptor's request
+       follows the last packet answer, and no weak request goes out with
+       more weak requests certainly open than the cap in force (R28).
+     - Ordered IDs, Resource rules
+   * - ``weak_stream_reads_1``
+     - Four ports read 64 cached lines of one bank, first alone and then
+       beside full weak writes of fresh lines of that bank at
+       WEAK_WRITE_CAP 4. A bank looks up one operation per cycle and each
+       weak write takes one lookup, so the reads must keep at least their
+       rate alone less the weak requests per cycle less 0.02, and reach
+       0.90 lines per cycle alone. Every write completes and the cap holds
+       (R31).
+     - Snoop latency, Resource rules
+
+Errors, timeouts and illegal messages
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``go_i_err_1``, ``_2``
+     - GO-I and GO-Err on reads, GO_ERR_WritePull on writes.
+     - GO on a read, Error handling summary
+   * - ``poison_h2d_1``
+     - Poisoned H2D Data: SLVERR, POISON_RECEIVED with its CQID, poisoned
+       snoop data.
+     - Data array ECC, Error classes
+   * - ``ecc_single_1``, ``ecc_double_hit_1``, ``ecc_double_victim_1``,
+       ``ecc_double_snoop_1``
+     - Errors injected over APB: single-bit correction and count, double-bit
+       poisoning on AXI reads, DirtyEvict data and snoop data.
+     - Data array ECC, Register map
+   * - ``ecc_four_banks_1``
+     - One double-bit and one single-bit line in each bank, read by all four
+       ports at once in every bank each round. Every read counts once in its
+       class, and the log registers match the error log model.
+     - Data array ECC, Error classes
+   * - ``ecc_count_once_1``
+     - A single-bit and a double-bit error in bank 0, each read on port 0
+       among 0 to 31 hits of banks 1 to 3, with and without R
+       backpressure. ERR_COUNT0 or ERR_COUNT1 goes up by exactly one per
+       read.
+     - Data array ECC
+   * - ``timeout_rd_any_1``, ``timeout_rd_shared_1``, ``timeout_rd_own_1``,
+       ``timeout_rd_own_nodata_1``, ``timeout_strong_write_1``,
+       ``timeout_weak_write_1``, ``timeout_clflush_1``,
+       ``timeout_cache_flushed_1``
+     - Timeout of each tracker class: SLVERR inside the window, TIMEOUT
+       logged with CQID and line, ORPHAN_COUNT, later operations on the line
+       (design review R6).
+     - Timeouts
+   * - ``late_go_m_1``, ``late_go_e_1``, ``late_go_s_1``, ``late_go_i_1``,
+       ``late_go_err_1``, ``late_go_writepull_1``,
+       ``late_go_writepull_drop_1``, ``late_extcmp_1``
+     - Every late answer to an orphan. A late GO-M line reaches the host
+       exactly once (design review S2).
+     - Timeouts, Illegal and late messages
+   * - ``late_duplicate_1``, ``orphan_count_1``
+     - A second late message is dropped and logged. ORPHAN_COUNT follows
+       three orphans down to zero.
+     - Illegal and late messages
+   * - ``fence_orphan_1``, ``flush_orphan_1``
+     - An ordered write behind an orphaned weak write, and a whole-cache
+       flush with an orphan present, both end in bounded cycles (design
+       review S3).
+     - Timeouts, Whole-cache flush
+   * - ``rd_hit_miss_tick_3``, ``rw_many_sets_tick_4``
+     - Normal traffic with a timeout tick far above the host latency. No
+       tracker may time out.
+     - Timeouts
+   * - ``write_timeout_bulk_1``
+     - 64 strong and weak writes time out on one tick with the host holding
+       every write-class answer. SLVERR inside the widened bound, 64 TIMEOUT
+       events, ORPHAN_COUNT, then the late answers reach host memory once.
+     - Timeouts
+   * - ``rd_timeout_bank_1``, ``rd_timeout_banks_1``
+     - The host holds the answers of all 64 read trackers of one bank, then
+       of all 256. The ticks start once every request is out, so each bank's
+       trackers time out on one tick. Every SLVERR falls inside the window of
+       the bound model (``dv/model/iny_timeout_bound``), 14 cycles wider for
+       each other tracker of the bank, with R order within an ID allowed for.
+       TIMEOUT is logged for each with the lowest CQID recorded, and the late
+       answers free every orphan (design review H6).
+     - Timeouts, Error classes
+   * - ``rd_timeout_fills_1``, ``_2``
+     - 48 read trackers of banks 0 and 1 time out on one tick while 16 fills
+       of other lines in each of the four banks complete among the timeout
+       installs. Each fill line is snooped just after the install window of
+       the snoop-bound model, ``15 + 10 r`` in banks 0 and 1 and
+       ``10 + 5 r`` in banks 2 and 3, and the snoop must meet the fast-class
+       bound (design review H5).
+     - Timeouts, Snoop latency
+   * - ``illegal_rsp_busy_1``
+     - H2D Rsp opcodes and GO states outside the enums or not allowed by the
+       request, and H2D Data for a write tracker, sent to busy trackers. Each
+       is logged with the tracker's CQID and line, and both requests then
+       complete.
+     - Illegal and late messages, Error classes
+   * - ``illegal_busy_read_1`` to ``_3``,
+       ``illegal_busy_clflush_1`` to ``_3``
+     - An H2D Rsp that a held RdAny, or a held CLFlush, does not allow,
+       with one operation into each bank from 8 cycles before to 8 cycles
+       after it: read misses, ownership writes that miss or hit E, strong
+       and weak write misses. Every operation completes while the tracker
+       waits, and the message is logged once with the tracker's CQID and
+       line.
+     - Illegal and late messages, Error classes
+   * - ``illegal_storm_1``
+     - WritePull for an unanswered read's CQID every other cycle for 10,000
+       cycles while four ports stream reads. Reads keep completing (no gap
+       of 2,000 cycles), the rate is reported against the same stream
+       without the storm, ILLEGAL_MESSAGE counts every message and every
+       sampled first-error record names the read.
+     - Illegal and late messages
+
+Illegal drops and first-error ties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An illegal message leaves its tracker as it was. These tests check that a
+GO_WritePull_Drop changes nothing until the legal answer arrives, and which
+error ERR_FIRST keeps when several reach the log together.
+
+For a tie of timeouts we allocate the trackers while ``TIMEOUT_TICK`` is 0,
+so their ages stay 0, and then write the tick. Part of the first batch,
+the lowest CQID among them first, is answered before a second batch is
+issued, so a young tracker can hold the lowest CQID of the tick. The host
+holds every other answer and no other operation runs in the banks. The
+expected record comes from the error-log model, which orders the trackers
+of one tick by CQID and puts unbound write trackers last. Each round prints
+how many trackers timed out within half a tick of the first timeout, and
+fails when that is not all of them or fewer than two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``drop_then_answer_1``, ``_2``
+     - GO_WritePull_Drop for a DirtyEvict (ahead of a strong write of its M
+       line), a WrInv, an ItoMWr and a RdOwn, twice each. For 400 cycles
+       after the drop there is no data, no new request for the line and no
+       AXI answer, and one ILLEGAL_DROP names the CQID and line. The held
+       legal answer then completes the write with OKAY. The pull data and
+       host memory hold the data written, and the RdOwn line, read back
+       and flushed, holds the fill merged with the write.
+     - Illegal and late messages, Pulls and D2H Data
+   * - ``drop_free_cqid_1``
+     - GO_WritePull_Drop and one other opcode for a free read CQID, an
+       unbound write CQID, a CLFlush CQID, CacheFlushed, a CQID above 324,
+       and the CQIDs of a read, a strong write, a weak write and a CLFlush
+       that have just retired. Each is one ILLEGAL_MESSAGE with its CQID
+       and address 0, and nothing is answered.
+     - Illegal and late messages, Error classes
+   * - ``err_first_tie_1``, ``_2``
+     - Two illegal messages accepted together: free CQIDs on both H2D Rsp
+       lanes (the lower CQID on either lane), an illegal drop for a held
+       RdAny and a free-CQID message on the other lane, both orders, and an
+       H2D Rsp with H2D Data. ERR_FIRST holds the message accepted first
+       (lane 0, then lane 1, then H2D Data), whatever the classes. Three
+       rounds of read misses in two to four banks, one to three in each,
+       and two rounds of three or four CLFlush writes of I lines, time out on
+       one tick. ERR_FIRST holds the lowest CQID of the tick.
+     - Error classes, Timeouts
+   * - ``wr_timeout_tie_1``, ``_2``
+     - Two rounds of two to eight strong and weak writes, full and
+       partial, time out on one tick, and ERR_FIRST holds the lowest CQID.
+       Then 64 bound and 4 to 8 unbound strong writes time out on one tick,
+       and the lowest bound CQID is recorded. Last, 64 bound trackers aged
+       ahead time out three or four ticks before 2 to 6 unbound ones, and
+       the second tick records ID 4095 with the line of one of them. Every
+       unbound write sends its request once after the late answers.
+     - Error classes, Timeouts
+
+Trackers in their last cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests put an operation on a line in the cycles where the line's tracker
+is orphaned, retires or is aborted, and two snoops of one line against an
+issued DirtyEvict. The block gives no port event at the tick, so the orphan
+sweeps find it from the answers. Reads that park on the tracker are woken by
+its orphaning and all answer in one cycle, and the first read answered in
+another cycle is the first one failed by its own lookup. Each sweep prints the
+offsets it reached around that read and fails when one from 4 before to 4
+after is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``rt_tick_orphan_window_1``
+     - Two or three read trackers of one bank, or two in each of two banks,
+       allocated at TIMEOUT_TICK 0 with their answers held, time out on one
+       tick of 16 cycles. A read of the line of the highest CQID of each
+       bank is accepted at every cycle from 10 before to 5 after the first
+       read failed by its own lookup, with a read hit behind it on its ID.
+       The read fails with SLVERR and zero data and sends no D2H request,
+       within 200 cycles or with its tracker's timeout (8 ticks, 16 cycles
+       and 14 for each other tracker of the bank), long before the late
+       answers. The hit follows it with OKAY. TIMEOUT and ORPHAN_COUNT
+       match the error-log model before and after the late answers.
+     - Where requests meet, Timeouts
+   * - ``clflush_orphan_window_1``
+     - The same sweep with two to four CLFlush trackers (flush writes of
+       uncached lines whose GO-I the host holds). Then a read of a flushed
+       line is accepted at every cycle from 8 before to 24 after the GO-I.
+       The flush completes with OKAY at its GO-I, and the read returns OKAY
+       within 600 cycles after one RdAny that follows the GO-I.
+     - Where requests meet, Timeouts
+
+Maintenance and recovery
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``flush_traffic_1``
+     - Whole-cache flush under traffic and snoops. CacheFlushed exactly
+       once, after every dirty line reached the host (design review R5).
+     - Whole-cache flush
+   * - ``clflush_states_1``
+     - CLFlush of M, E, S and I lines and of lines with a fill or an evict
+       pending.
+     - D2H requests per line operation
+   * - ``flush_idle_dirty_1``
+     - A whole-cache flush after ownership writes, read misses and weak
+       writes in every bank and 5,000 idle cycles, and a flush of 256 M
+       lines (16 ways of four sets in every bank). DONE without ERROR, one
+       CacheFlushed with CQID 324 and address 0 after the GO_WritePull of
+       every DirtyEvict, every M line evicted once with its data, no
+       message for clean lines, and every line a miss afterwards (R29).
+     - Whole-cache flush
+   * - ``apb_registers_1``, ``irq_event_wins_1``
+     - Every register through the header's offsets, access types, reset
+       values, strobes and unmapped addresses. The W1C of IRQ_STATUS and the
+       event-wins rule.
+     - Registers
+   * - ``link_down_slverr_1``, ``_2``
+     - AXI accesses with the link down after the sweep, then link-up.
+     - Reset and link recovery
+   * - ``reset_traffic_1``, ``_2``, ``reset_mid_traffic_1``,
+       ``link_down_mid_traffic_1``
+     - Block reset and link-down in mid-traffic, checked cycle by cycle
+       against the recovery timing (design review R7).
+     - Recovery timing
+   * - ``reset_first_access_1``
+     - An access on every AXI port and link channel in the first cycle after
+       reset, after the sweep and after activation.
+     - Recovery timing
+   * - ``dirty_lost_sweep_1``
+     - M lines and an unsent DirtyEvict lost by link-down recovery, counted
+       in DIRTY_LOST.
+     - Reset and link recovery
+   * - ``link_down_twice_1``
+     - Reads and writes of every class wait with D2H Req credits at zero
+       through two link-downs, and one port holds back its W data until
+       after the second activation. Every operation accepted before the
+       second activation fails and none of its lines is requested again.
+     - Reset and link recovery
+   * - ``link_down_unbound_1``
+     - Link-down with every CQID bound and dirty victims and strong writes
+       waiting for one. SLVERR for all, DIRTY_LOST once per dirty line, and
+       64 CQIDs free afterwards.
+     - Reset and link recovery
+   * - ``link_down_fence_1``
+     - A held WOWrInvF and a descriptor on an ordered ID with its W data
+       held back. link_up drops and rises during the sweep, and the W data
+       goes in from before the rise to 8 cycles after the ports open. Both
+       writes fail, the descriptor is never requested and host memory keeps
+       the old one. A 16-line read burst that waits in a full port at a
+       link-down returns SLVERR and zero data on all 16 beats.
+     - Reset and link recovery, Ordered IDs
+   * - ``link_down_tracker_window_1``
+     - A read without its GO, a strong write, a CLFlush and a read whose GO
+       has arrived hold their lines. Reads of the four lines are accepted
+       0 to 12 cycles before link_up falls, and in other rounds snoops of
+       them 1 to 15 cycles before. Every AXI operation fails with SLVERR
+       within 200 cycles after the ports open, a snoop answers RspIHitI
+       before the fall or not at all, and the snoop of the read with its GO
+       never answers. After recovery the log is empty and each line is
+       read again with one RdAny.
+     - Reset and link recovery, Snoops
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``stream_rd_bw``
+     - Sequential reads on four ports at 600 ns host latency. H2D data
+       bandwidth against the 92% target.
+     - Targets
+   * - ``hit_burst_1``
+     - 4 KiB read bursts that hit, one line per cycle into one port.
+     - Targets
+   * - ``mixed_bw``, ``mixed_wr_200``
+     - Read misses, dirty evictions, weak writes and snoops. Bandwidth in
+       both directions and snoop latency against the targets.
+     - Targets
+   * - ``set_hit_stream_1``
+     - Reads that hit 16 lines of one set from four ports return one line
+       per cycle.
+     - Targets
+   * - ``rmw_snoop_lat_1``
+     - Snoop latency beside partial ownership writes hitting M lines.
+     - Targets
 
 Tag pipeline unit tests
 =======================

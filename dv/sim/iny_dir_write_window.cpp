@@ -1,6 +1,7 @@
-#include "iny_sweep_directed.h"
+#include "iny_dir_write_window.h"
 
 #include <algorithm>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -8,20 +9,11 @@
 #include <utility>
 #include <vector>
 
-#include "iny_dcoh_regs.h"
-#include "iny_directed_log.h"
-#include "iny_traffic.h"
+#include "iny_dir_common.h"
+
+using namespace directed;
 
 namespace {
-
-using directed::Op;
-using directed::OpProbe;
-
-const char *g_test = "window";
-
-#define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
-
-unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
 
 // Offsets from the event that every window must reach. A snoop decides about six cycles after its H2D Req and an
 // AXI operation a few cycles after its address, so offsets down to -12 put the decision itself ahead of the event.
@@ -260,6 +252,18 @@ bool place(Bench &b, Sweep &w, Plan &plan, Round &r, const Stim &s, uint64_t eve
     r.axi_push = b.cycle();
   });
   return true;
+}
+
+// Every H2D Rsp waits at the host until the planned cycle, and the answer of X (or the answer that follows
+// it) is released two cycles ahead.
+void release_at(Bench &b, Plan &plan, const Round &r, bool follow, uint64_t planned) {
+  b.host.hold_h2d_rsp(planned);
+  plan.at(planned - 2, [&b, &r, follow] {
+    if (follow)
+      b.host.release_follow(r.x, b.cycle());
+    else
+      b.host.release_answer(r.x, b.cycle());
+  });
 }
 
 const Op *axi_op(const Sweep &w, const Round &r) {
@@ -658,13 +662,7 @@ bool answer_round(Bench &b, Sweep &w, Rng &rng, const AnswerCase &c, int lanes, 
   Plan plan;
   const size_t timeline_from = h.events.size();
   const uint64_t planned = b.cycle() + kLead;
-  h.hold_h2d_rsp(planned);
-  plan.at(planned - 2, [&b, &r, &c] {
-    if (c.second)
-      b.host.release_follow(r.x, b.cycle());
-    else
-      b.host.release_answer(r.x, b.cycle());
-  });
+  release_at(b, plan, r, c.second, planned);
   if (lanes == kBehind) plan.at(planned - 3, [&b, z] { b.host.release_answer(z, b.cycle()); });
   if (lanes == kAhead) plan.at(planned - 1, [&b, z] { b.host.release_answer(z, b.cycle()); });
   plan.at(planned - 1, [&h] { answer_knobs(h.knobs, nullptr); });
@@ -1157,13 +1155,7 @@ bool reuse_round(Bench &b, Sweep &w, Rng &rng, const ReuseCase &c, const Stim &s
   Plan plan;
   const size_t timeline_from = h.events.size();
   const uint64_t planned = b.cycle() + kLead;
-  h.hold_h2d_rsp(planned);
-  plan.at(planned - 2, [&b, &r, &c] {
-    if (c.second)
-      b.host.release_follow(r.x, b.cycle());
-    else
-      b.host.release_answer(r.x, b.cycle());
-  });
+  release_at(b, plan, r, c.second, planned);
   if (!place(b, w, plan, r, s, planned, rng) || !plan.run(b)) return false;
 
   LinkEvent msg, pull;
@@ -1267,22 +1259,6 @@ bool timeout_sweep(Bench &b, Rng &rng, const char *name, uint64_t group, size_t 
 }
 
 }  // namespace
-
-// SETUP
-void setup_sweep_directed(Bench &b) {
-  HostKnobs &k = b.host.knobs;
-  if (k.lat_ns < 0) k.lat_ns = 30.0;
-  k.go_i = 0.0;
-  k.go_s = 0.0;
-  k.go_m = 0.0;
-  k.data_jitter = 2;
-  k.req_depth = 4;
-  k.rsp_two_lanes = 1.0;
-  k.go_delay = 0;
-  k.data_delay = 2;
-  k.answer_behind_snoop = true;
-  b.host.record = true;
-}
 
 // ISSUE OF A WRITE-TRACKER REQUEST
 // X's request waits for a D2H Req credit, alone or beside an older or a younger request of another line, and

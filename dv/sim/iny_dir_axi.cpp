@@ -1,8 +1,8 @@
-#include "iny_mutant_directed.h"
+#include "iny_dir_axi.h"
 
-#include <vector>
+#include "iny_dir_common.h"
 
-#include "iny_traffic.h"
+using namespace directed;
 
 namespace {
 
@@ -54,15 +54,6 @@ int boundaries_crossed(const AxiBurst &burst) {
   for (int n = 1; n <= burst.len; ++n)
     crossed += (axi_beat_addr(burst, n) >> kBoundaryShift) != (axi_beat_addr(burst, n - 1) >> kBoundaryShift);
   return crossed;
-}
-
-constexpr int kWays = 16;
-
-AxiBurst read_line(uint64_t line, int id) {
-  AxiBurst burst;
-  burst.id = static_cast<uint8_t>(id % kAxiIds);
-  burst.addr = line << 6;
-  return burst;
 }
 
 }  // namespace
@@ -123,37 +114,5 @@ bool body_long_incr_write(Bench &b, Rng &rng) {
   if (slverr_after != slverr_before)
     errors().fail(b.cycle(), "directed", "%llu SLVERR answers with no error injected",
                   static_cast<unsigned long long>(slverr_after - slverr_before));
-  return !b.fatal();
-}
-
-// VICTIM BESIDE A PENDING WAY
-// Way 0 of a set waits for a held fill while ways 1 to 15 hold valid lines. A miss in the set must take one
-// of those as its victim and reach the host at once, not wait for the install into way 0.
-bool body_victim_beside_pending(Bench &b, Rng &) {
-  HostModel &h = b.host;
-  AxiEngine &held_port = *b.engines[0];
-  AxiEngine &port = *b.engines[1];
-  const uint64_t first = bank_line(12, 1, 5);
-
-  h.knobs.hold_answers = true;
-  const uint64_t reads = h.stats.reads;
-  held_port.push(read_line(first, 0));
-  if (!b.run_until([&] { return h.stats.reads > reads; }, 5000, "the held read")) return false;
-  h.knobs.hold_answers = false;
-
-  for (int tag = 1; tag < kWays; ++tag) port.push(read_line(first + tag * kTagStride, tag));
-  if (!b.run_until([&] { return port.idle(); }, 20000, "the reads of ways 1 to 15")) return false;
-  b.run(200);
-
-  // the miss, with the fill of way 0 still held
-  port.push(read_line(first + kWays * kTagStride, 0));
-  if (!b.run_until([&] { return port.idle(); }, 3000, "the miss beside the pending way")) return false;
-  if (held_port.idle())
-    errors().fail(b.cycle(), "directed", "the held read of way 0 completed before its answer was released");
-  printf("victim beside pending: miss completed at cycle %llu with the fill of way 0 held\n",
-         static_cast<unsigned long long>(b.cycle()));
-
-  h.release_answers(b.cycle());
-  if (!b.run_until([&] { return all_idle(b); }, 20000, "the released read")) return false;
   return !b.fatal();
 }

@@ -1,123 +1,39 @@
-#include "iny_window_directed.h"
+#include "iny_dir_error_orphan.h"
 
 #include <algorithm>
+#include <cstring>
 #include <map>
 #include <set>
 #include <string>
 #include <vector>
 
-#include "iny_dcoh_regs.h"
-#include "iny_directed_log.h"
-#include "iny_log_model.h"
-#include "iny_traffic.h"
+#include "iny_dir_common.h"
+
+using namespace directed;
 
 namespace {
-
-using directed::events_of;
-using directed::first_event;
-using directed::Op;
-using directed::OpProbe;
-using iny::ErrorLogModel;
-
-const char *g_test = "window";
-
-#define FAIL(b, ...) errors().fail((b).cycle(), g_test, __VA_ARGS__)
-
-unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
-long long sll(int64_t v) { return static_cast<long long>(v); }
 
 // TIMING
 constexpr uint32_t kTick = 16;
 constexpr uint64_t kTimeoutEarliest = 7 * kTick;     // after the tick is written, ages start at 0
 constexpr uint64_t kTimeoutLatest = 8 * kTick + 16;  // after the request shows valid, or the tick is written
 constexpr uint64_t kPerReadTracker = 14;             // each other read tracker of the bank on the same tick
-constexpr uint64_t kAnswerSlack = 64;                // from a timeout to its AXI answer
-constexpr uint64_t kAtOnce = 200;                    // answers given without a D2H message
 constexpr uint64_t kServe = 600;                     // a miss served by the host
 constexpr uint64_t kLateAnswers = 8 * kTick + 1500;  // from the tick write to the release of held answers
 
 // ADDRESS PLAN
 constexpr uint64_t kGroupHit = 0x1A0;
-constexpr uint64_t kGroupTick = 0x1A1;
+constexpr uint64_t kGroupOrphanTick = 0x1A1;
 constexpr uint64_t kGroupRetire = 0x1A2;
-constexpr uint64_t kGroupPair = 0x1A3;
-constexpr uint64_t kGroupDown = 0x1A4;
 constexpr int kHitSet = 60;
 
-const char *rsp_name(uint32_t op) {
-  static const char *names[] = {"RspIHitI", "RspVHitV", "RspIHitSE", "RspSHitSE", "RspSFwdM", "RspIFwdM"};
-  return op < 6 ? names[op] : "an unknown opcode";
-}
-
-const char *snoop_name(uint32_t op) {
-  static const char *names[] = {"SnpData", "SnpInv", "SnpCur"};
-  return op < 3 ? names[op] : "an unknown snoop";
-}
-
-bool zero_line(const uint8_t *data) {
-  for (int i = 0; i < kLineBytes; ++i)
-    if (data[i]) return false;
-  return true;
-}
-
-// FRAME
-struct Frame {
-  OpProbe probe;
-  ErrorLogModel log;
-  uint64_t hit[kPorts] = {};  // a cached line per port, read behind each probe on its ID
-  uint64_t lead = 0;          // cycles from a push to the AR handshake on an idle port
-  int serial = 0;
-};
-
-// A line no earlier step has touched.
-uint64_t fresh_line(Frame &f, uint64_t group, int bank) {
-  const int n = f.serial++;
-  return bank_line(group, bank, n % 48, 1 + n / 48);
-}
-
-void release_all(Bench &b) {
-  HostKnobs &k = b.host.knobs;
-  k.hold_answers = k.hold_req_credits = k.hold_writes = false;
-  b.host.release_answers(b.cycle());
-}
-
-bool settle(Bench &b, uint64_t limit, const char *what) {
-  return b.run_until([&] { return all_idle(b); }, limit, what);
-}
-
-void run_to(Bench &b, uint64_t at) {
-  while (b.cycle() < at && !b.fatal()) b.step();
-}
-
-size_t op_index(const Frame &f, bool write, uint64_t line, size_t from) {
+size_t op_index(const WindowFrame &f, bool write, uint64_t line, size_t from) {
   const Op *op = f.probe.find(write, line, from);
   return op ? static_cast<size_t>(op - f.probe.ops.data()) : f.probe.ops.size();
 }
 
-bool answered(const Frame &f, size_t index) { return index < f.probe.ops.size() && f.probe.ops[index].answered; }
-
-void begin(Bench &b, Frame &f, const char *name) {
-  g_test = name;
-  b.host.clear_faults();
-  f.probe.attach(b);
-  csr_write(b, INY_REG_IRQ_ENABLE, INY_IRQ_MASK);
-  clear_log(b, f.log);
-}
-
-// Leaves the block as the common end of a scenario expects it: no holds, no tick and an empty log.
-bool wrap_up(Bench &b, Frame &f) {
-  if (b.fatal()) return false;
-  release_all(b);
-  settle(b, 60000, "the end of the test");
-  expect_log(b, g_test, f.log, "at the end");
-  if (b.csr.timeout_tick) set_tick(b, 0);
-  clear_log(b, f.log);
-  OpProbe::detach(b);
-  return !b.fatal();
-}
-
 // Caches one line per port for the reads that follow the probes, then times the push of a read hit.
-bool cache_hits(Bench &b, Frame &f) {
+bool cache_hits(Bench &b, WindowFrame &f) {
   for (int p = 0; p < kPorts; ++p) {
     f.hit[p] = bank_line(kGroupHit, p, kHitSet, 0);
     b.engines[p]->push(read_burst(f.hit[p], 0));
@@ -133,7 +49,7 @@ bool cache_hits(Bench &b, Frame &f) {
 
 // The read on the follower line shares its port and ID with the probe, so it must come back after the probe and
 // soon after it.
-void expect_follower(Bench &b, const Frame &f, size_t probe, size_t follower, const char *what) {
+void expect_follower(Bench &b, const WindowFrame &f, size_t probe, size_t follower, const char *what) {
   if (!answered(f, follower)) {
     FAIL(b, "%s: the read behind the probe on its ID was never answered", what);
     return;
@@ -245,7 +161,7 @@ const char *shape_name(Kind kind, int shape) {
 // write. With probe set, a read of the line of the highest CQID of each group has its AR handshake at
 // `reference + offset` cycles after that write. Without it the round measures the reference: the first timeout
 // answer, counted from the write.
-bool orphan_round(Bench &b, Frame &f, Rng &rng, Kind kind, int shape, int round, bool probe, int64_t offset,
+bool orphan_round(Bench &b, WindowFrame &f, Rng &rng, Kind kind, int shape, int round, bool probe, int64_t offset,
                   uint64_t *reference, std::vector<Reached> &reached) {
   HostModel &h = b.host;
   const bool read = kind == Kind::Read;
@@ -263,7 +179,7 @@ bool orphan_round(Bench &b, Frame &f, Rng &rng, Kind kind, int shape, int round,
   for (int bank : banks)
     for (int k = 0; k < per_bank; ++k) {
       Held t;
-      t.line = fresh_line(f, kGroupTick, bank);
+      t.line = fresh_line(f, kGroupOrphanTick, bank);
       t.group = read ? bank : 0;
       const int n = static_cast<int>(held.size());
       const uint8_t id = static_cast<uint8_t>(1 + n / kPorts);
@@ -427,7 +343,7 @@ constexpr int64_t kBefore = 10;
 constexpr int64_t kAfter = 5;
 constexpr int kSpan = 4;
 
-bool orphan_sweep(Bench &b, Frame &f, Rng &rng, Kind kind) {
+bool orphan_sweep(Bench &b, WindowFrame &f, Rng &rng, Kind kind) {
   if (!cache_hits(b, f)) return false;
   uint64_t reference = 0;
   int round = 0;
@@ -459,7 +375,7 @@ bool orphan_sweep(Bench &b, Frame &f, Rng &rng, Kind kind) {
 // AR handshake at `offset` cycles from the GO-I transfer. Before the retirement the read waits on the tracker, after
 // it the line is I, so either way the read misses once the CLFlush has retired and returns the host's line with
 // OKAY.
-bool retire_round(Bench &b, Frame &f, Rng &rng, int round, bool probe, int64_t offset, uint64_t *go_lag,
+bool retire_round(Bench &b, WindowFrame &f, Rng &rng, int round, bool probe, int64_t offset, uint64_t *go_lag,
                   std::vector<Reached> &reached) {
   HostModel &h = b.host;
   const uint64_t x = fresh_line(f, kGroupRetire, round % 4);
@@ -543,291 +459,7 @@ bool retire_round(Bench &b, Frame &f, Rng &rng, int round, bool probe, int64_t o
   return settle(b, 4000, "the end of the round");
 }
 
-// SNOOP PAIRS
-// X is M and its DirtyEvict has been issued for a strong write, and the host holds the answers. Two snoops of X
-// follow, the second queued `delay` cycles after the first. The first takes the data (RspIFwdM), so the second finds the data left and answers
-// RspIHitI without data. The pull that follows carries Bogus 1, and the host gets the M data once with Bogus 0.
-struct PairStats {
-  std::map<std::string, std::set<int64_t>> gaps;
-};
-
-bool pair_round(Bench &b, Frame &f, Rng &rng, int round, uint32_t first, uint32_t second, int delay,
-                PairStats &stats) {
-  HostModel &h = b.host;
-  const uint64_t x = fresh_line(f, kGroupPair, round % 4);
-  const int port = round % kPorts;
-  char what[96];
-  snprintf(what, sizeof what, "round %d, %s then %s queued %d cycles later", round, snoop_name(first),
-           snoop_name(second), delay);
-
-  // X in M with data the host lacks
-  b.engines[port]->push(read_burst(x, 2));
-  if (!settle(b, 4000, "the read of X")) return false;
-  const AxiBurst own = line_burst(rng, true, x, 1, 2, iny::write_class::Ownership);
-  b.engines[port]->push(own);
-  if (!settle(b, 4000, "the ownership write of X")) return false;
-  const uint8_t *written = own.beats[0].data;
-
-  // the strong write sends the DirtyEvict of X first and waits on it
-  const size_t from = h.events.size();
-  const size_t ops_from = f.probe.ops.size();
-  h.knobs.hold_answers = true;
-  const AxiBurst strong = line_burst(rng, true, x, 1, 3, iny::write_class::Strong);
-  b.engines[(port + 1) % kPorts]->push(strong);
-  const LinkEvent *evict = nullptr;
-  if (!b.run_until([&] { return (evict = first_event(h, from, Link::D2hReq, x)) != nullptr; }, 4000,
-                   "the DirtyEvict of X"))
-    return false;
-  if (evict->opcode != iny::d2h_req::DirtyEvict) {
-    FAIL(b, "%s: the strong write of an M line sent D2H opcode %u first", what, evict->opcode);
-    return false;
-  }
-  const uint32_t evict_cqid = evict->id;
-  b.run(8);
-
-  // the pair
-  h.knobs.same_line_snoops = true;
-  const size_t snoops_from = h.events.size();
-  if (!h.snoop(x, first)) FAIL(b, "%s: the host refused the first snoop", what);
-  for (int n = 0; n < delay; ++n) b.step();
-  if (!h.snoop(x, second)) FAIL(b, "%s: the host refused the second snoop", what);
-  std::vector<const LinkEvent *> reqs;
-  auto rsp_of = [&](uint32_t uqid) -> const LinkEvent * {
-    for (size_t i = snoops_from; i < h.events.size(); ++i)
-      if (h.events[i].channel == Link::D2hRsp && h.events[i].id == uqid) return &h.events[i];
-    return nullptr;
-  };
-  if (!b.run_until([&] {
-        reqs = events_of(h, snoops_from, Link::H2dReq, x);
-        return reqs.size() == 2 && rsp_of(reqs[0]->id) && rsp_of(reqs[1]->id);
-      },
-                   2000, "the answers to both snoops"))
-    return false;
-  b.run(40);
-  h.knobs.same_line_snoops = false;
-  const uint32_t uqid_a = reqs[0]->id, uqid_b = reqs[1]->id;
-  const int64_t gap_seen = static_cast<int64_t>(reqs[1]->cycle) - static_cast<int64_t>(reqs[0]->cycle);
-  stats.gaps[std::string(snoop_name(first)) + " then " + snoop_name(second)].insert(gap_seen);
-  const uint32_t answer_a = rsp_of(uqid_a)->opcode, answer_b = rsp_of(uqid_b)->opcode;
-
-  // the answers
-  std::vector<const LinkEvent *> data_a, data_b;
-  for (const LinkEvent *e : events_of(h, snoops_from, Link::D2hData, x, 1)) {
-    if (e->id == uqid_a) data_a.push_back(e);
-    if (e->id == uqid_b) data_b.push_back(e);
-  }
-  if (answer_a != iny::d2h_rsp::RspIFwdM)
-    FAIL(b, "%s: the first snoop answered %s, expected RspIFwdM from the issued DirtyEvict", what,
-         rsp_name(answer_a));
-  if (data_a.size() != 1 || (data_a.size() == 1 && memcmp(data_a[0]->data, written, kLineBytes)))
-    FAIL(b, "%s: the first snoop sent %zu data messages%s", what, data_a.size(),
-         data_a.size() == 1 ? " with data other than the M line" : ", expected one with the M line");
-  if (answer_b != iny::d2h_rsp::RspIHitI)
-    FAIL(b, "%s: the second snoop answered %s, expected RspIHitI because the data has left", what, rsp_name(answer_b));
-  if (!data_b.empty()) FAIL(b, "%s: the second snoop sent the line again (%zu data messages)", what, data_b.size());
-
-  // the pull of the DirtyEvict, then the strong write
-  release_all(b);
-  if (!settle(b, 8000, "the pulls")) return false;
-  const LinkEvent *pull_rsp = nullptr;
-  for (size_t i = from; i < h.events.size() && !pull_rsp; ++i)
-    if (h.events[i].channel == Link::H2dRsp && h.events[i].id == evict_cqid &&
-        h.events[i].opcode == iny::h2d_rsp::GO_WritePull)
-      pull_rsp = &h.events[i];
-  const auto pulls = events_of(h, from, Link::D2hData, x, 0);
-  if (!pull_rsp || pulls.size() != 2) {
-    FAIL(b, "%s: %s and %zu pull data messages for X, expected the DirtyEvict pull and the strong write's", what,
-         pull_rsp ? "GO_WritePull seen" : "no GO_WritePull", pulls.size());
-  } else {
-    if (!pulls[0]->bogus) FAIL(b, "%s: the DirtyEvict pull after the snoop data carries Bogus 0", what);
-    if (pulls[1]->bogus) FAIL(b, "%s: the strong write's pull carries Bogus 1", what);
-    if (memcmp(pulls[1]->data, strong.beats[0].data, kLineBytes))
-      FAIL(b, "%s: the strong write's pull data differs from the value written", what);
-  }
-  int copies = 0;
-  for (const LinkEvent *e : events_of(h, from, Link::D2hData, x))
-    copies += !e->bogus && !memcmp(e->data, written, kLineBytes);
-  if (copies != 1) FAIL(b, "%s: the M line reached the host %d times with Bogus 0, expected once", what, copies);
-  const Op *write = f.probe.find(true, x, ops_from);
-  if (!write || !write->answered || write->resp != iny::axi_resp::OKAY)
-    FAIL(b, "%s: the strong write of X did not complete with OKAY", what);
-  uint8_t memory[kLineBytes];
-  h.line(x, memory);
-  if (memcmp(memory, strong.beats[0].data, kLineBytes))
-    FAIL(b, "%s: host memory of X is not the strong write's data", what);
-  expect_log(b, g_test, f.log, what);
-  printf("%s: %s: transfers %lld cycles apart, answers %s and %s, DirtyEvict pull Bogus %d\n", g_test, what,
-         sll(gap_seen), rsp_name(answer_a), rsp_name(answer_b), pulls.empty() ? -1 : pulls[0]->bogus ? 1 : 0);
-  return !b.fatal();
-}
-
-// LINK-DOWN AROUND BUSY TRACKERS
-// Four lines each hold a busy tracker: X a read without its GO, Y a strong write, Z a CLFlush and V a read whose GO
-// has arrived and whose data the host holds. Reads of the four lines, or snoops of them, are accepted `k` cycles
-// before link_up falls.
-struct DownStats {
-  std::set<int64_t> reads, snoops;
-  int snoops_answered = 0, snoops_dropped = 0;
-};
-
-const char *const kDownNames[] = {"read tracker", "write tracker", "CLFlush tracker", "read tracker with its GO"};
-
-bool down_round(Bench &b, Frame &f, Rng &rng, int round, bool snoops, int k, DownStats &stats) {
-  HostModel &h = b.host;
-  char what[64];
-  snprintf(what, sizeof what, "round %d, %s %d cycles before link_up falls", round, snoops ? "snoops" : "reads", k);
-  uint64_t lines[4];
-  for (int n = 0; n < 4; ++n) lines[n] = fresh_line(f, kGroupDown, (round + n) % 4);
-  const size_t from = h.events.size();
-  const size_t ops_from = f.probe.ops.size();
-
-  // V: the GO arrives and the data stays with the host
-  h.knobs.go_delay = 0;
-  h.knobs.data_delay = 1000000;
-  b.engines[3]->push(read_burst(lines[3], 1));
-  if (!b.run_until([&] { return first_event(h, from, Link::H2dRsp, lines[3], iny::h2d_rsp::GO) != nullptr; }, 4000,
-                   "the GO of V"))
-    return false;
-  h.knobs.go_delay = h.knobs.data_delay = -1;
-
-  // X, Y and Z held
-  h.knobs.hold_answers = true;
-  b.engines[0]->push(read_burst(lines[0], 1));
-  b.engines[1]->push(line_burst(rng, true, lines[1], 1, 1, iny::write_class::Strong));
-  b.engines[2]->push(line_burst(rng, true, lines[2], 1, 1, iny::write_class::Flush));
-  if (!b.run_until([&] {
-        for (int n = 0; n < 3; ++n)
-          if (!first_event(h, from, Link::D2hReq, lines[n])) return false;
-        return true;
-      },
-                   4000, "the held requests"))
-    return false;
-  b.run(8);
-
-  // the probes, then link_up falls
-  const size_t probe_from = f.probe.ops.size();
-  const size_t probe_events = h.events.size();
-  uint64_t fall = 0;
-  std::vector<const LinkEvent *> snooped;
-  if (!snoops) {
-    for (int n = 0; n < 4; ++n) b.engines[n]->push(read_burst(lines[n], 0));
-    if (!b.run_until([&] { return f.probe.ops.size() >= probe_from + 4; }, 200, "the probe reads")) return false;
-    fall = f.probe.ops[probe_from].accept + static_cast<uint64_t>(k);
-  } else {
-    static const uint32_t ops[] = {iny::h2d_req::SnpInv, iny::h2d_req::SnpData, iny::h2d_req::SnpCur};
-    for (int n = 0; n < 4; ++n)
-      if (!h.snoop(lines[n], ops[(round + n) % 3])) FAIL(b, "%s: the host refused a snoop", what);
-    if (!b.run_until([&] { return events_of(h, probe_events, Link::H2dReq, lines[3]).size() == 1; }, 200,
-                     "the snoops"))
-      return false;
-    fall = events_of(h, probe_events, Link::H2dReq, lines[3]).front()->cycle + static_cast<uint64_t>(k);
-  }
-  run_to(b, fall);
-  b.set_link(false);
-  h.knobs.hold_answers = false;
-  b.poll_status(static_cast<uint64_t>(rng.range(40, 200)));
-  b.set_link(true);
-  if (!b.run_until([&] { return h.link_active(); }, 20000, "the block's H2D credits")) return false;
-  const uint64_t limit = b.ports_open_at() + kAtOnce;
-  auto all_answered = [&] {
-    for (size_t i = ops_from; i < f.probe.ops.size(); ++i)
-      if (!f.probe.ops[i].answered) return false;
-    return true;
-  };
-  while (!all_answered() && b.cycle() < limit && !b.fatal()) b.step();
-  if (b.fatal()) return false;
-
-  // every operation accepted before the fall fails
-  for (size_t i = ops_from; i < f.probe.ops.size(); ++i) {
-    const Op &op = f.probe.ops[i];
-    int n = 0;
-    while (n < 4 && lines[n] != op.line) ++n;
-    const char *kind = n < 4 ? kDownNames[n] : "unknown line";
-    const bool is_probe = i >= probe_from;
-    if (is_probe) stats.reads.insert(static_cast<int64_t>(fall) - static_cast<int64_t>(op.accept));
-    if (!op.answered) {
-      FAIL(b, "%s: the %s on the line of the %s was not answered by %llu, %llu cycles after the ports opened", what,
-           is_probe ? "probe read" : "operation", kind, ull(limit), ull(kAtOnce));
-      continue;
-    }
-    if (op.resp != iny::axi_resp::SLVERR)
-      FAIL(b, "%s: the %s on the line of the %s answered OKAY across the link-down", what,
-           is_probe ? "probe read" : "operation", kind);
-    if (!op.write && !zero_line(op.data))
-      FAIL(b, "%s: the failed read on the line of the %s returned nonzero data", what, kind);
-  }
-
-  // snoops: answered before the fall, from the tracker rows, or dropped
-  if (snoops) {
-    for (int n = 0; n < 4; ++n) {
-      const LinkEvent *req = first_event(h, probe_events, Link::H2dReq, lines[n]);
-      if (!req) {
-        FAIL(b, "%s: the snoop of the line of the %s was not accepted", what, kDownNames[n]);
-        continue;
-      }
-      stats.snoops.insert(static_cast<int64_t>(fall) - static_cast<int64_t>(req->cycle));
-      std::vector<const LinkEvent *> answers;
-      for (size_t i = probe_events; i < h.events.size(); ++i)
-        if ((h.events[i].channel == Link::D2hRsp || h.events[i].channel == Link::D2hData) && h.events[i].id == req->id)
-          answers.push_back(&h.events[i]);
-      if (answers.empty()) {
-        ++stats.snoops_dropped;
-        continue;
-      }
-      ++stats.snoops_answered;
-      for (const LinkEvent *e : answers) {
-        if (e->cycle >= fall)
-          FAIL(b, "%s: the snoop of the line of the %s was answered at %llu, after link_up fell at %llu", what,
-               kDownNames[n], ull(e->cycle), ull(fall));
-        if (e->channel == Link::D2hData)
-          FAIL(b, "%s: the snoop of the line of the %s sent data", what, kDownNames[n]);
-        else if (n == 3)
-          FAIL(b, "%s: the snoop of the line of the read tracker with its GO answered %s before the install", what,
-               rsp_name(e->opcode));
-        else if (e->opcode != iny::d2h_rsp::RspIHitI)
-          FAIL(b, "%s: the snoop of the line of the %s answered %s, expected RspIHitI", what, kDownNames[n],
-               rsp_name(e->opcode));
-      }
-    }
-  }
-
-  // the log after recovery, and the lines served afresh
-  f.log.recovery();
-  expect_log(b, g_test, f.log, what);
-  clear_log(b, f.log);
-  const size_t after = f.probe.ops.size();
-  const size_t after_events = h.events.size();
-  for (int n = 0; n < 4; ++n) b.engines[n]->push(read_burst(lines[n], 2));
-  if (!settle(b, 8000, "the reads after recovery")) return false;
-  for (int n = 0; n < 4; ++n) {
-    const Op *op = f.probe.find(false, lines[n], after);
-    if (!op || !op->answered || op->resp != iny::axi_resp::OKAY)
-      FAIL(b, "%s: the read of the line of the %s after recovery did not return OKAY", what, kDownNames[n]);
-    if (events_of(h, after_events, Link::D2hReq, lines[n], iny::d2h_req::RdAny).size() != 1)
-      FAIL(b, "%s: the read of the line of the %s after recovery did not send one RdAny", what, kDownNames[n]);
-  }
-  return !b.fatal();
-}
-
-std::string offsets(const std::set<int64_t> &list) {
-  std::string text;
-  for (int64_t v : list) text += (text.empty() ? "" : " ") + std::to_string(v);
-  return text;
-}
-
 }  // namespace
-
-// SETUP
-void setup_window_directed(Bench &b) {
-  HostKnobs &k = b.host.knobs;
-  if (k.lat_ns < 0) k.lat_ns = 100.0;
-  k.go_i = 0.0;
-  k.go_s = 0.0;
-  k.go_m = 0.0;
-  k.data_jitter = 4;
-  k.clean_drop = 0.0;
-  b.host.record = true;
-}
 
 // READ TRACKERS ORPHANED ON ONE TICK
 // Two or three read trackers of one bank, or two in each of two banks, time out on one tick while the host holds
@@ -835,8 +467,8 @@ void setup_window_directed(Bench &b) {
 // It must fail with SLVERR and zero data, at once or together with its tracker's timeout, with no D2H request and
 // long before the late answers, and a read hit behind it on its ID must follow it.
 bool body_rt_tick_orphan_window(Bench &b, Rng &rng) {
-  Frame f;
-  begin(b, f, "rt_tick_orphan_window");
+  WindowFrame f;
+  begin(b, f, "rt_tick_orphan_window", kLogEnd);
   if (!orphan_sweep(b, f, rng, Kind::Read)) return false;
   return wrap_up(b, f);
 }
@@ -846,8 +478,8 @@ bool body_rt_tick_orphan_window(Bench &b, Rng &rng) {
 // accepted from 8 cycles before to 24 after its GO-I, and each must miss once the CLFlush has retired and return
 // OKAY within a host round trip.
 bool body_clflush_orphan_window(Bench &b, Rng &rng) {
-  Frame f;
-  begin(b, f, "clflush_orphan_window");
+  WindowFrame f;
+  begin(b, f, "clflush_orphan_window", kLogEnd);
   if (!orphan_sweep(b, f, rng, Kind::ClFlush)) return false;
 
   uint64_t go_lag = 0;
@@ -865,49 +497,5 @@ bool body_clflush_orphan_window(Bench &b, Rng &rng) {
   printf("%s: retirement: %zu offsets reached from the GO-I transfer (%s); latency by offset%s\n", g_test, seen.size(),
          offsets(seen).c_str(), latencies.c_str());
   if (seen.size() < 33) FAIL(b, "retirement: only %zu of the 33 offsets were reached", seen.size());
-  return wrap_up(b, f);
-}
-
-// TWO SNOOPS OF ONE LINE AGAINST AN ISSUED DIRTYEVICT
-// The host never sends two snoops of one line at once. If it does, the specification answers the second from the
-// state the first left, with no error logged. The host model sends the pairs in a directed mode that allows it.
-bool body_snoop_pair_data_left(Bench &b, Rng &rng) {
-  Frame f;
-  begin(b, f, "snoop_pair_data_left");
-  PairStats stats;
-  int round = 0;
-  const uint32_t pairs[][2] = {{iny::h2d_req::SnpData, iny::h2d_req::SnpInv},
-                               {iny::h2d_req::SnpInv, iny::h2d_req::SnpInv}};
-  for (int repeat = 0; repeat < 2; ++repeat)
-    for (const auto &pair : pairs)
-      for (int delay : {0, 2, 3})
-        if (!pair_round(b, f, rng, round++, pair[0], pair[1], delay, stats)) return false;
-  for (const auto &entry : stats.gaps) {
-    printf("%s: %s: transfer gaps reached %s\n", g_test, entry.first.c_str(), offsets(entry.second).c_str());
-    if (!entry.second.count(1)) FAIL(b, "%s: no pair was accepted one cycle apart", entry.first.c_str());
-  }
-  return wrap_up(b, f);
-}
-
-// LINK-DOWN AROUND BUSY TRACKERS
-// Reads, then snoops, of lines held by a read, a write, a CLFlush and a GO-received read tracker, accepted from 0 to
-// 12 cycles before link_up falls. Every AXI operation fails with SLVERR, a snoop is answered from the tracker rows
-// before the fall or not at all, and after recovery the lines are served afresh.
-bool body_link_down_tracker_window(Bench &b, Rng &rng) {
-  Frame f;
-  begin(b, f, "link_down_tracker_window");
-  DownStats stats;
-  int round = 0;
-  for (int snoops = 0; snoops < 2; ++snoops)
-    for (int k = snoops; k <= 12; ++k)
-      if (!down_round(b, f, rng, round++, snoops != 0, k, stats)) return false;
-  printf("%s: %d rounds; read offsets before the fall reached: %s; snoop offsets reached: %s; snoops answered "
-         "before the fall %d, dropped %d\n",
-         g_test, round, offsets(stats.reads).c_str(), offsets(stats.snoops).c_str(), stats.snoops_answered,
-         stats.snoops_dropped);
-  for (int64_t k = 0; k <= 12; ++k)
-    if (!stats.reads.count(k)) FAIL(b, "no probe read was accepted %lld cycles before the fall", sll(k));
-  for (int64_t k = 1; k <= 12; ++k)
-    if (!stats.snoops.count(k)) FAIL(b, "no snoop was accepted %lld cycles before the fall", sll(k));
   return wrap_up(b, f);
 }

@@ -1,0 +1,13 @@
+#ifndef INY_DIR_ERROR_TIMEOUT_H
+#define INY_DIR_ERROR_TIMEOUT_H
+
+#include "iny_bench.h"
+
+bool body_rd_timeout_bank(Bench &b, Rng &rng);
+bool body_rd_timeout_banks(Bench &b, Rng &rng);
+bool body_rd_timeout_fills(Bench &b, Rng &rng);
+bool body_err_first_tie(Bench &b, Rng &rng);
+bool body_wr_timeout_tie(Bench &b, Rng &rng);
+bool body_write_timeout_bulk(Bench &b, Rng &rng);
+
+#endif
