@@ -231,6 +231,15 @@ Errors and timeouts
        ``10 + 5 r`` in banks 2 and 3, and the snoop must meet the fast-class
        bound (design review H5).
      - Timeouts, Snoop latency
+   * - ``rd_timeout_late_fill_1``, ``_2``
+     - 16 read trackers of bank 0 time out on one tick. The four highest get
+       their late GO and data right after the first SLVERR, while their own
+       timeout installs are still to go, and 16 fills of other lines of the
+       bank complete just behind them. Every held read ends with SLVERR, the
+       late messages come before it, each fill is snooped just after its
+       install window and must meet the fast-class bound, and the log counts
+       the orphans freed.
+     - Timeouts, Snoop latency
    * - ``illegal_rsp_busy_1``
      - H2D Rsp opcodes and GO states outside the enums or not allowed by the
        request, and H2D Data for a write tracker, sent to busy trackers. Each

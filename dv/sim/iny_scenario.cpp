@@ -794,6 +794,8 @@ const std::vector<Scenario> &scenarios() {
        nullptr, setup_timeout_only, directed(body_rd_timeout_banks)},
       {"rd_timeout_fills", "read timeouts in two banks with fills of every bank completing among them, snooped at "
        "the end of their install windows", 0, 0.0, nullptr, setup_timeout_only, directed(body_rd_timeout_fills)},
+      {"rd_timeout_late_fill", "late fills of orphans whose timeout installs are still due, with fills of the bank "
+       "completing behind them", 0, 0.0, nullptr, setup_timeout_only, directed(body_rd_timeout_late_fill)},
       {"rt_tick_orphan_window", "reads of a line whose read tracker is orphaned on a tick shared with others", 0,
        0.0, nullptr, setup_window_only, directed(body_rt_tick_orphan_window)},
       {"clflush_orphan_window", "reads of a line around the timeout and the GO-I of its CLFlush tracker", 0, 0.0,

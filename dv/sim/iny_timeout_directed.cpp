@@ -441,3 +441,147 @@ bool body_rd_timeout_fills(Bench &b, Rng &rng) {
   if (!late_answers(b, f, held)) return false;
   return wrap_up(b, f);
 }
+
+// LATE FILLS OF ORPHANS
+// 16 reads of bank 0 time out on one tick and are answered lowest tracker first. The late GO and data of the four
+// highest trackers come right after the first SLVERR, while their own timeout installs are still to go, and 16
+// fills of other lines of the bank complete just behind them. A late fill installs only after its own timeout
+// install, and it must not hold up the fills that complete after it: each of those is snooped in the first cycle
+// after its window and must be judged in the fast class.
+bool body_rd_timeout_late_fill(Bench &b, Rng &rng) {
+  constexpr uint32_t kTick = 64;
+  constexpr int kHeld = 16;
+  constexpr int kLate = 4;
+  constexpr int kFills = 16;
+  constexpr uint64_t kFillSpread = 32;
+  Frame f;
+  begin(b, f, "rd_timeout_late_fill");
+  HostModel &h = b.host;
+
+  std::vector<uint64_t> held, fill_lines;
+  for (int k = 0; k < kHeld; ++k) held.push_back(bank_line(kGroup + 3, 0, k, 0));
+  for (int k = 0; k < kFills; ++k) fill_lines.push_back(bank_line(kGroup + 3, 0, kHeld + k, 0));
+
+  size_t events_from = h.events.size();
+  issue(b, held, 0);
+  if (!take_requests(b, f, held, events_from, "the requests of the held reads")) return false;
+  set_tick(b, kTick);
+  const uint64_t ticks_on = b.cycle();
+  if (!b.run_until([&] { return b.cycle() >= ticks_on + 6 * kTick + 8; }, 7 * kTick, "the sixth tick period"))
+    return false;
+  events_from = h.events.size();
+  issue(b, fill_lines, kHeld);
+  if (!take_requests(b, f, fill_lines, events_from, "the requests of the fills")) return false;
+
+  std::vector<Fill> fills;
+  const std::vector<iny::FillRecord> &records = h.fill_records();
+  for (uint64_t line : fill_lines) {
+    Fill fill;
+    fill.line = line;
+    for (size_t i = 0; i < records.size(); ++i)
+      if (records[i].line == line) fill.record = i;
+    fills.push_back(fill);
+  }
+
+  // the late ones are the last of the batch
+  std::vector<uint64_t> late = held;
+  std::sort(late.begin(), late.end(),
+            [&](uint64_t x, uint64_t y) { return f.probe.find(x)->cqid > f.probe.find(y)->cqid; });
+  late.resize(kLate);
+
+  if (!b.run_until([&] { return f.probe.answered(held) > 0; }, 3 * kTick + kSettle, "the first SLVERR")) return false;
+  const uint64_t first_slverr = b.cycle();
+  if (f.probe.answered(late))
+    FAIL(b, "a late read was answered with the first SLVERR of the tick, before its answer was sent");
+  h.knobs.go_delay = 0;
+  h.knobs.data_delay = 0;
+  for (size_t n = 0; n < late.size(); ++n)
+    if (!h.release_answer(late[n], first_slverr + n))
+      FAIL(b, "late read of line 0x%llx was not held", static_cast<unsigned long long>(late[n]));
+  for (Fill &fill : fills)
+    if (!h.release_answer(fill.line, first_slverr + kLate + rng.below(kFillSpread)))
+      FAIL(b, "fill of line 0x%llx was not held", static_cast<unsigned long long>(fill.line));
+
+  auto settled = [&] {
+    for (const Fill &fill : fills)
+      if (!fill.snooped) return false;
+    return f.probe.answered(held) == held.size();
+  };
+  const uint64_t limit = b.cycle() + 8 * kTick;
+  while (!settled() && !b.fatal()) {
+    if (b.cycle() > limit) {
+      FAIL(b, "fills not all snooped or held reads not all answered by cycle %llu",
+           static_cast<unsigned long long>(limit));
+      return false;
+    }
+    for (Fill &fill : fills) {
+      if (!fill.snoop_at && iny::last_message(records[fill.record]))
+        fill.snoop_at = iny::installs_latest(records, h.timeout_dues())[fill.record];
+      if (fill.snoop_at && !fill.snooped && b.cycle() >= fill.snoop_at) fill.snooped = h.snoop(fill.line, any_snoop(rng));
+    }
+    b.step();
+  }
+  h.knobs.go_delay = -1;
+  h.knobs.data_delay = -1;
+  if (!b.run_until([&] { return f.probe.answered(fill_lines) == fill_lines.size(); }, 4000, "the R of every fill"))
+    return false;
+  b.run(200);
+
+  // Every held read ends with SLVERR, the late ones included, and their late messages came before it.
+  judge_timeouts(b, f, held);
+  uint64_t least_lead = iny::kNever;
+  for (uint64_t line : late) {
+    const Read *r = f.probe.find(line);
+    for (size_t i = 0; i < records.size(); ++i) {
+      if (records[i].line != line) continue;
+      const uint64_t last = iny::last_message(records[i]);
+      if (!last || last >= r->answer)
+        FAIL(b, "late read of line 0x%llx: last message at %llu, SLVERR at %llu", static_cast<unsigned long long>(line),
+             static_cast<unsigned long long>(last), static_cast<unsigned long long>(r->answer));
+      else
+        least_lead = std::min(least_lead, r->answer - last);
+    }
+  }
+
+  const std::vector<iny::SnoopVerdict> verdicts = h.judge_snoops();
+  const std::vector<iny::SnoopRecord> &snoops = h.snoop_records();
+  int fast = 0;
+  for (const Fill &fill : fills) {
+    const iny::FillRecord &r = records[fill.record];
+    size_t s = snoops.size();
+    for (size_t i = 0; i < snoops.size(); ++i)
+      if (snoops[i].line == fill.line && snoops[i].accept > iny::last_message(r)) s = i;
+    if (s == snoops.size() || !verdicts[s].judged) {
+      FAIL(b, "snoop of fill line 0x%llx not answered", static_cast<unsigned long long>(fill.line));
+      continue;
+    }
+    if (verdicts[s].cls != iny::SnoopClass::Fast)
+      FAIL(b, "snoop of fill line 0x%llx accepted at %llu, latest install %llu, judged %s",
+           static_cast<unsigned long long>(fill.line), static_cast<unsigned long long>(snoops[s].accept),
+           static_cast<unsigned long long>(fill.snoop_at), iny::snoop_class_name(verdicts[s].cls));
+    fast += verdicts[s].cls == iny::SnoopClass::Fast;
+  }
+  printf("%s: %d late fills answered at least %llu cycles before their SLVERR, %d of %d fill snoops after the "
+         "window judged fast\n", g_test, kLate, static_cast<unsigned long long>(least_lead), fast, kFills);
+
+  // TIMEOUT for every held read, and the late ones already freed
+  std::vector<iny::Expired> expired;
+  for (uint64_t line : held) {
+    iny::Expired e;
+    e.cqid = f.probe.find(line)->cqid;
+    e.line = line;
+    expired.push_back(e);
+  }
+  f.log.tick_timeouts(iny::err_source::ReadTrackers, 0, expired);
+  f.log.orphaned(kHeld);
+  f.log.orphan_freed(kLate);
+  expect_log(b, g_test, f.log, "after the timeouts and the late fills");
+
+  h.knobs.hold_answers = false;
+  h.release_answers(b.cycle());
+  if (!b.run_until([&] { return all_idle(b); }, 20000, "the other late answers")) return false;
+  b.run(32);
+  f.log.orphan_freed(kHeld - kLate);
+  expect_log(b, g_test, f.log, "after the other late answers");
+  return wrap_up(b, f);
+}

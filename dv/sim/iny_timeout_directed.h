@@ -9,5 +9,6 @@ void setup_timeout_directed(Bench &b);
 bool body_rd_timeout_bank(Bench &b, Rng &rng);
 bool body_rd_timeout_banks(Bench &b, Rng &rng);
 bool body_rd_timeout_fills(Bench &b, Rng &rng);
+bool body_rd_timeout_late_fill(Bench &b, Rng &rng);
 
 #endif
