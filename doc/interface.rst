@@ -1154,7 +1154,11 @@ is the number of fills of the same bank that are ahead of it in that order
 and have not left S3 when its last message transfers. While read trackers
 of the bank have timeout installs due, one timeout install can go ahead of
 each of those fills and of the fill itself, so the window grows to
-``15 + 10 r`` cycles. Until then a snoop whose lookup finds the GO parks,
+``15 + 10 r`` cycles. An install that logs GO_ERR or POISON_RECEIVED is
+offered to S0 only after the error events of earlier installs of the bank
+have left for the error log, which takes at most 4 cycles for each event,
+and the window of the fill grows by that wait, for the fill itself and for
+each fill ahead of it. Until then a snoop whose lookup finds the GO parks,
 so the fill counts as pending for the whole window.
 
 A read tracker that has timed out installs its late fill only after its
