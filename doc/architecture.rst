@@ -86,7 +86,8 @@ Units
      - Four banks of data array with SECDED per 64 bits, an in-order operation queue per bank, and the return network
        to the ports, the write-tracker buffer and the snoop data buffer.
    * - ``iny_mshr``
-     - 64 read trackers per bank, CQID allocation, same-line CAM, fill buffer and install requests.
+     - 64 read trackers per bank, CQID allocation, same-line CAM, fill buffer and installs in the order the fills
+       completed.
    * - ``iny_wb``
      - 80 write trackers with a line buffer each and the 64 write CQIDs: evictions, weak and strong writes, pulls,
        Bogus, timeouts.
