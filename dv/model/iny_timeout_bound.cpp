@@ -106,4 +106,6 @@ std::vector<ReadTimeoutVerdict> judge_read_timeouts(const std::vector<ReadTimeou
   return verdicts;
 }
 
+uint64_t read_orphaned_by(const TickHistory &ticks, uint64_t valid) { return ticks.after_periods(valid, kAgeLimit); }
+
 }  // namespace iny

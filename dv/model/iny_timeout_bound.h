@@ -30,6 +30,11 @@ class TickHistory {
   bool ever_ = false;                                   // a nonzero value was written
 };
 
+// A read or CLFlush tracker is orphaned on its eighth tick. This is the latest cycle of that tick for a request
+// first valid in `valid`, kNever while the ticks do not run. An operation of the line accepted after it finds the
+// tracker orphaned until a late message retires it, however long its TIMEOUT waits for the log.
+uint64_t read_orphaned_by(const TickHistory &ticks, uint64_t valid);
+
 // A read tracker that the host never answered, as the ports show it.
 struct ReadTimeout {
   uint32_t bank = 0;       // CQID[7:6]

@@ -997,7 +997,9 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
 
 // SEVERAL ORPHANS
 // Two reads and a full ownership write time out together. ORPHAN_COUNT reads 3 and drops by one at each late GO.
-// The late GO-E of the RdOwnNoData still installs the written line, which a SnpInv then forwards.
+// The late GO-E of the RdOwnNoData still installs the written line, which a SnpInv then forwards. Then a DirtyEvict
+// and a CleanEvict that cannot go out for lack of D2H Req credits time out, and each leaves the count when a SnpInv
+// cancels it.
 bool body_orphan_count(Bench &b, Rng &rng) {
   begin(b, "orphan_count");
   HostModel &h = b.host;
@@ -1062,5 +1064,44 @@ bool body_orphan_count(Bench &b, Rng &rng) {
   const LinkEvent *data = first_event(h, snoop_from, Link::D2hData, lines[1], 1);
   if (!data || memcmp(data->data, written, kLineBytes))
     FAIL(b, "SnpInv after the late GO-E of a timed-out RdOwnNoData did not forward the written line");
+
+  // an orphaned evict that a snoop cancels leaves the count, dirty and clean
+  for (int dirty = 1; dirty >= 0; --dirty) {
+    CsrSettings s = b.csr;
+    s.clean_policy = dirty ? 0 : iny::clean_policy::Evict;
+    if (!b.program(s)) return false;
+    const uint64_t x = bank_line(20, 3, 45 + dirty, 0);
+    uint8_t line_data[kLineBytes];
+    if (!own_line(b, rng, x, dirty, line_data)) return false;
+    if (!drain_req_credits(b, 0x2A + static_cast<uint64_t>(dirty))) return false;
+    h.knobs.hold_answers = false;
+    h.release_answers(b.cycle());
+
+    const size_t evict_from = h.events.size(), b_from = g_axi.size();
+    push_op(b, 3, line_burst(rng, true, x, 1, 8, iny::write_class::Strong));
+    const AxiSeen *failed = wait_axi(b, b_from, true, 3, 8, kTimeoutLatest + kAnswerSlack + 200,
+                                     "B of the write parked on the evict that cannot go out");
+    if (!failed) return false;
+    if (failed->resp != iny::axi_resp::SLVERR) FAIL(b, "write parked on the timed-out evict answered OKAY");
+    b.run(8);
+    expect_orphans(b, 1, dirty ? "after the timeout of the DirtyEvict" : "after the timeout of the CleanEvict");
+    if (!h.snoop(x, iny::h2d_req::SnpInv)) FAIL(b, "host refused the snoop of the evicted line");
+    const LinkEvent *answer = wait_event(b, evict_from, Link::D2hRsp, x, -1, 400, "the snoop of the evicted line");
+    if (!answer) return false;
+    const uint32_t want = dirty ? iny::d2h_rsp::RspIFwdM : iny::d2h_rsp::RspIHitSE;
+    if (answer->opcode != want)
+      FAIL(b, "SnpInv of the orphaned %s answered %s, expected %s", dirty ? "DirtyEvict" : "CleanEvict",
+           snoop_rsp_name(answer->opcode), snoop_rsp_name(want));
+    b.run(40);
+    expect_orphans(b, 0, dirty ? "after the snoop cancelled the orphaned DirtyEvict"
+                               : "after the snoop cancelled the orphaned CleanEvict");
+    h.knobs.hold_req_credits = false;
+    if (!settle(b, "the credits given back")) return false;
+    if (seen(h, evict_from, Link::D2hReq, x, dirty ? iny::d2h_req::DirtyEvict : iny::d2h_req::CleanEvict))
+      FAIL(b, "the %s cancelled by the snoop went out", dirty ? "DirtyEvict" : "CleanEvict");
+  }
+  CsrSettings s = b.csr;
+  s.clean_policy = 0;
+  if (!b.program(s)) return false;
   return wrap_up(b);
 }

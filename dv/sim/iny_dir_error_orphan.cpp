@@ -499,3 +499,222 @@ bool body_clflush_orphan_window(Bench &b, Rng &rng) {
   if (seen.size() < 33) FAIL(b, "retirement: only %zu of the 33 offsets were reached", seen.size());
   return wrap_up(b, f);
 }
+
+namespace {
+
+constexpr uint64_t kGroupSnoopParked = 0x1A3;
+constexpr uint64_t kGroupHostDead = 0x1A4;
+constexpr uint32_t kParkedTick = 64;
+
+bool answered_by(const Frame &f, size_t index, uint64_t cycle) {
+  return index < f.probe.ops.size() && f.probe.ops[index].answered && f.probe.ops[index].answer <= cycle;
+}
+
+const char *resp_name(const Op &op) { return op.resp == iny::axi_resp::OKAY ? "OKAY" : "SLVERR"; }
+
+// One round of rd_timeout_snoop_parked. The H2D Data of X is held back `late` cycles past its normal time.
+bool snoop_parked_round(Bench &b, Frame &f, Rng &rng, int round, uint64_t late) {
+  HostModel &h = b.host;
+  const uint64_t x = bank_line(kGroupSnoopParked, round % 4, round, 0);
+  HostFault fault;
+  fault.action = FaultAction::Delay;
+  fault.message = kFaultData;
+  fault.delay = late;
+  h.add_fault(fault);
+  const size_t events_from = h.events.size(), ops_from = f.probe.ops.size();
+  const uint32_t before = csr_read(b, INY_REG_ERR_COUNT(INY_ERR_TIMEOUT));
+
+  b.engines[0]->push(read_burst(x, 0));
+  const LinkEvent *request = nullptr;
+  if (!wait_request(b, events_from, x, &request, 3000, "the read of X")) return false;
+  const uint32_t cqid = request->id;
+  const uint64_t valid = request->cycle;
+  if (!b.run_until([&] { return rsp_event(h, events_from, cqid, iny::h2d_rsp::GO) != nullptr; }, 3000,
+                   "the GO of X"))
+    return false;
+
+  // the snoop parks on the tracker, then operations of X wait behind it in the bank
+  if (!h.snoop(x, iny::h2d_req::SnpInv)) FAIL(b, "round %d: the host refused the snoop of X", round);
+  if (!wait_event(b, events_from, Link::H2dReq, x, -1, 200, "the snoop of X")) return false;
+  b.run(12);
+  if (seen(h, events_from, Link::D2hRsp, x)) {
+    FAIL(b, "round %d: the snoop of X answered before the H2D Data of X", round);
+    return false;
+  }
+  b.engines[1]->push(read_burst(x, 1));
+  b.engines[2]->push(write_of(rng, x, 2, iny::write_class::Ownership, true));
+  b.engines[3]->push(write_of(rng, x, 3, iny::write_class::Strong));
+
+  // the original read fails at the orphaning, and operations that come after it find the tracker orphaned
+  const size_t first = ops_from;
+  if (!b.run_until([&] { return answered(f, first); }, kTimeoutLatest * 4 + 8 * kParkedTick + kAnswerSlack,
+                   "the SLVERR of the read of X"))
+    return false;
+  const uint64_t orphaned_by = f.probe.ops[first].answer;
+  const size_t after_from = f.probe.ops.size();
+  b.engines[1]->push(read_burst(x, 4));
+  b.engines[2]->push(write_of(rng, x, 5, iny::write_class::Ownership, true));
+  b.engines[3]->push(write_of(rng, x, 6, iny::write_class::Weak, true));
+
+  // every operation of X is answered long before the late data
+  const uint64_t deadline = orphaned_by + kAtOnce;
+  const size_t total = after_from + 3;
+  b.run_until([&] { return f.probe.ops.size() == total && f.probe.answered(ops_from) == total - ops_from; },
+              deadline - b.cycle(), "the operations of X");
+  const LinkEvent *data = first_event(h, events_from, Link::H2dData, x);
+  for (size_t i = ops_from; i < f.probe.ops.size(); ++i) {
+    const Op &op = f.probe.ops[i];
+    const char *when = i < after_from ? "before the orphaning" : "after the orphaning";
+    if (!op.answered || op.answer > deadline)
+      FAIL(b, "round %d: %s of X accepted at %llu %s not answered by %llu, %llu cycles after the SLVERR of the "
+           "read that timed out (request valid at %llu), H2D Data %s", round, op.write ? "write" : "read",
+           ull(op.accept), when, ull(deadline), ull(kAtOnce), ull(valid),
+           data ? ("transferred at " + std::to_string(data->cycle)).c_str() : "not yet sent");
+    else if (op.resp == iny::axi_resp::OKAY)
+      FAIL(b, "round %d: %s of X accepted at %llu %s answered OKAY at %llu, its tracker was orphaned",
+           round, op.write ? "write" : "read", ull(op.accept), when, ull(op.answer));
+    else if (!op.write && !op.zero)
+      FAIL(b, "round %d: read of X answered SLVERR with data", round);
+  }
+  if (csr_read(b, INY_REG_ORPHAN_COUNT) != 1) FAIL(b, "round %d: ORPHAN_COUNT is not 1 while X waits", round);
+
+  // the late data installs X and wakes the snoop
+  if (!b.run_until([&] { return seen(h, events_from, Link::D2hRsp, x); }, late + 4000, "the snoop answer of X"))
+    return false;
+  data = first_event(h, events_from, Link::H2dData, x);
+  const LinkEvent *answer = first_event(h, events_from, Link::D2hRsp, x);
+  if (!data || answer->cycle <= data->cycle)
+    FAIL(b, "round %d: the parked snoop answered before the late H2D Data of X", round);
+  if (!settle(b, 4000, "the late data of X")) return false;
+  if (csr_read(b, INY_REG_ERR_COUNT(INY_ERR_TIMEOUT)) - before != 1)
+    FAIL(b, "round %d: TIMEOUT not logged once for the read of X", round);
+  if (csr_read(b, INY_REG_ORPHAN_COUNT) != 0) FAIL(b, "round %d: ORPHAN_COUNT is not 0 after the late data", round);
+  printf("%s: round %d: H2D Data %llu cycles late, orphan SLVERR at %llu, every operation of X answered by %llu, "
+         "snoop answered %s at %llu\n", g_test, round, ull(late), ull(orphaned_by),
+         ull(f.probe.ops[f.probe.ops.size() - 1].answer), snoop_rsp_name(answer->opcode), ull(answer->cycle));
+  h.clear_faults();
+  return !b.fatal();
+}
+
+}  // namespace
+
+// READ TRACKER ORPHANED WITH A SNOOP PARKED ON IT
+// X's read has its GO-E and no data, and a SnpInv of X parks on the tracker. Reads and writes of X are then
+// accepted before the tick, and more after the read's SLVERR. The tracker is orphaned on the tick, so every one of
+// them must complete with SLVERR soon after, while the snoop keeps waiting for the data, which comes 500 or 3000
+// cycles late.
+bool body_rd_timeout_snoop_parked(Bench &b, Rng &rng) {
+  Frame f;
+  begin(b, f, "rd_timeout_snoop_parked", kRecordEnd);
+  set_tick(b, kParkedTick);
+  const uint64_t lates[] = {8 * kParkedTick + 500, 8 * kParkedTick + 3000};
+  for (int round = 0; round < 8 && !b.fatal(); ++round)
+    if (!snoop_parked_round(b, f, rng, round, lates[round % 2])) return false;
+  clear_log(b, f.log);
+  return wrap_up(b, f);
+}
+
+// WRITES OF X WHEN THE HOST ANSWERS NO WRITES
+// The host holds every write-tracker request, and 64 strong writes of other lines take every write CQID. With
+// WEAK_WRITE_CAP at 1, a strong write of X, which is M, makes the DirtyEvict W, which waits for a CQID, and parks on
+// it. A weak write of X, followed by an ordered descriptor on its port, a flush write and reads of X park behind.
+// A weak write of another line on port 3 then takes the only weak slot and waits for a CQID, and more strong writes
+// of every bank take every free write tracker. When W times out, every operation of X must complete with SLVERR
+// within the timeout bound of W, although no write tracker, CQID or weak slot becomes free.
+bool body_write_host_dead(Bench &b, Rng &rng) {
+  constexpr int kHolders = 64;
+  constexpr int kFillers = 40;
+  constexpr uint32_t kTickDead = 64;
+  Frame f;
+  begin(b, f, "write_host_dead", kRecordEnd);
+  HostModel &h = b.host;
+  const uint64_t x = bank_line(kGroupHostDead, 0, 5, 0);
+  uint8_t written[kLineBytes];
+  if (!own_line(b, rng, x, true, written)) return false;
+
+  set_weak_cap(b, 1);
+  set_tick(b, kTickDead);
+  h.knobs.hold_writes = true;
+  int serial = 0;
+  auto other_line = [&] {
+    const int n = serial++;
+    return bank_line(kGroupHostDead, 1 + n % 3, n / 3 % 64, 1 + n / 192);
+  };
+
+  // strong writes that hold every CQID
+  const size_t events_from = h.events.size();
+  for (int k = 0; k < kHolders; ++k)
+    b.engines[k % kPorts]->push(write_of(rng, other_line(), static_cast<uint8_t>(k / kPorts % 8),
+                                         iny::write_class::Strong));
+  if (!b.run_until([&] { return h.open_writes() >= kHolders; }, 4000, "the writes that hold every CQID"))
+    return false;
+
+  // W and the operations of X parked on it
+  const size_t ops_from = f.probe.ops.size();
+  set_ordered(b, 1, static_cast<uint16_t>(1u << kDescriptorId));
+  b.engines[0]->push(write_of(rng, x, 9, iny::write_class::Strong));
+  b.run(6);
+  b.engines[1]->push(write_of(rng, x, 9, iny::write_class::Weak, true));
+  b.engines[2]->push(write_of(rng, x, 9, iny::write_class::Flush));
+  b.engines[3]->push(read_burst(x, 9));
+  b.engines[0]->push(read_burst(x, 10));
+  b.run(4);
+  b.engines[1]->push(write_of(rng, other_line(), kDescriptorId, iny::write_class::Strong));
+  b.run(20);
+  if (seen(h, events_from, Link::D2hReq, x, iny::d2h_req::DirtyEvict))
+    FAIL(b, "the DirtyEvict of X went out with every write CQID held");
+
+  // the weak slot held by another port, then every free write tracker taken
+  b.engines[3]->push(write_of(rng, other_line(), 12, iny::write_class::Weak, true));
+  b.run(20);
+  // every free write tracker taken
+  const size_t fillers_from = h.events.size();
+  for (int k = 0; k < kFillers; ++k) {
+    const uint64_t line = k % 4 ? other_line() : bank_line(kGroupHostDead, 0, 8 + k / 4, 1);
+    b.engines[k % kPorts]->push(write_of(rng, line, static_cast<uint8_t>(11 + k / kPorts % 4), iny::write_class::Strong));
+  }
+  b.run(200);
+  const size_t waiting = kFillers - requests_of(h, fillers_from, iny::d2h_req::ItoMWr);
+
+  // W is allocated at the S3 of the first strong write, so it times out within 8 tick periods plus the growth of
+  // the bound for every write tracker of its tick.
+  const Op *first = f.probe.find(true, x, ops_from);
+  if (!first) {
+    FAIL(b, "the strong write of X was not accepted");
+    return false;
+  }
+  const uint64_t deadline = first->accept + 8 * kTickDead + 174 + kAnswerSlack;
+  const size_t of_x = 5;
+  auto x_answered = [&] {
+    size_t n = 0;
+    for (size_t i = ops_from; i < f.probe.ops.size(); ++i)
+      n += f.probe.ops[i].line == x && f.probe.ops[i].answered;
+    return n == of_x;
+  };
+  b.run_until(x_answered, deadline > b.cycle() ? deadline - b.cycle() : 1, "the operations of X");
+  for (size_t i = ops_from; i < f.probe.ops.size(); ++i) {
+    const Op &op = f.probe.ops[i];
+    if (op.line != x) continue;
+    if (!op.answered)
+      FAIL(b, "%s of X on port %d accepted at %llu not answered by %llu, with W timed out and the host answering "
+           "no writes", op.write ? "write" : "read", op.port, ull(op.accept), ull(deadline));
+    else if (op.resp == iny::axi_resp::OKAY)
+      FAIL(b, "%s of X on port %d answered OKAY at %llu while W waited", op.write ? "write" : "read", op.port,
+           ull(op.answer));
+  }
+  printf("%s: %d write CQIDs held, %zu of %d writes of other lines not issued, operations of X answered by %llu "
+         "(bound %llu)\n", g_test, h.open_writes(), waiting, kFillers, ull(b.cycle()), ull(deadline));
+
+  // the late answers free everything, W goes out once and the rest completes
+  set_tick(b, 0);
+  if (!finish(b, "the late write answers")) return false;
+  if (count_events(h, events_from, Link::D2hReq, x, iny::d2h_req::DirtyEvict) != 1)
+    FAIL(b, "the DirtyEvict of X went out %d times", count_events(h, events_from, Link::D2hReq, x,
+                                                                 iny::d2h_req::DirtyEvict));
+  for (size_t i = ops_from; i < f.probe.ops.size(); ++i)
+    if (!f.probe.ops[i].answered) FAIL(b, "operation %zu of the test was never answered", i - ops_from);
+  set_weak_cap(b, 32);
+  set_ordered(b, 1, 0);
+  clear_log(b, f.log);
+  return wrap_up(b, f);
+}

@@ -5,5 +5,7 @@
 
 bool body_rt_tick_orphan_window(Bench &b, Rng &rng);
 bool body_clflush_orphan_window(Bench &b, Rng &rng);
+bool body_rd_timeout_snoop_parked(Bench &b, Rng &rng);
+bool body_write_host_dead(Bench &b, Rng &rng);
 
 #endif

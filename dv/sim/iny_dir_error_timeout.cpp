@@ -52,7 +52,7 @@ class ReadProbe {
         r.line = burst.addr >> 6;
         r.accept = c;
         open_[port][burst.id & (kAxiIds - 1)].push_back(reads.size());
-        by_line_[r.line] = reads.size();
+        by_line_.emplace(r.line, reads.size());
         reads.push_back(r);
       };
       engine->on_r = [this](const AxiR &beat) {
@@ -222,7 +222,10 @@ bool late_answers(Bench &b, ReadFrame &f, const std::vector<uint64_t> &held) {
   return !b.fatal();
 }
 
-bool run_bulk(Bench &b, const char *name, const std::vector<uint64_t> &held, uint32_t tick) {
+// With `probe`, a read of the line of the highest CQID is accepted just after the tick that orphans every tracker,
+// long before that tracker's TIMEOUT reaches the log. It finds the tracker orphaned, so it must fail before the late
+// answers come.
+bool run_bulk(Bench &b, const char *name, const std::vector<uint64_t> &held, uint32_t tick, bool probe = false) {
   ReadFrame f;
   begin(b, f, name, kHeldStart);
   HostModel &h = b.host;
@@ -233,8 +236,35 @@ bool run_bulk(Bench &b, const char *name, const std::vector<uint64_t> &held, uin
   // The ticks start once every tracker holds its request, so all of them reach the age limit on one tick.
   set_tick(b, tick);
   const uint64_t bound = 8 * tick + iny::kTimeoutAnswer + iny::kReadBulkStep * (kTrackersPerBank - 1);
+  const Read *highest = &f.probe.reads[0];
+  for (const Read &r : f.probe.reads)
+    if (r.cqid > highest->cqid) highest = &r;
+  const uint64_t probe_line = highest->line;
+  const uint64_t orphaned_by = iny::read_orphaned_by(h.ticks(), highest->request);
+  if (probe) {
+    if (!b.run_until([&] { return b.cycle() >= orphaned_by + 8; }, 9 * tick, "the tick that orphans the reads"))
+      return false;
+    b.engines[(highest->port + 1) % kPorts]->push(read_burst(probe_line, 15));
+  }
   if (!b.run_until([&] { return f.probe.answered(held) == held.size(); }, bound + kSettle, "the SLVERR of every held read"))
     return false;
+  if (probe) {
+    b.run(iny::kTimeoutAnswer);
+    const Read *p = nullptr;
+    for (const Read &r : f.probe.reads)
+      if (r.line == probe_line && r.accept > orphaned_by) p = &r;
+    const Read *last = f.probe.find(probe_line);
+    if (!p)
+      FAIL(b, "the read of line 0x%llx after the tick was not accepted", ull(probe_line));
+    else if (!p->answer || p->resp != iny::axi_resp::SLVERR)
+      FAIL(b, "read of line 0x%llx (CQID %u) accepted at %llu, after the tick at %llu that orphaned its tracker and "
+           "before its TIMEOUT, %s", ull(probe_line), last->cqid, ull(p->accept), ull(orphaned_by),
+           p->answer ? "answered OKAY" : "not answered before the late answers");
+    else
+      printf("%s: read of the line of CQID %u accepted %llu cycles after the orphaning tick, SLVERR at %llu, the "
+             "tracker's own SLVERR at %llu\n", g_test, last->cqid, ull(p->accept - orphaned_by), ull(p->answer),
+             ull(last->answer));
+  }
   judge_timeouts(b, f, held);
   expect_logged(b, f, held);
   if (!late_answers(b, f, held)) return false;
@@ -254,11 +284,12 @@ struct Fill {
 // BULK TIMEOUTS
 // The host holds the answers of 64 reads of one bank. The ticks start once all 64 requests are out, so every
 // tracker of the bank times out on one tick, and each SLVERR must fall inside the window of the bound model,
-// 8 tick periods after its request plus 16 and 14 cycles for each of the other 63.
+// 8 tick periods after its request plus 16 and 14 cycles for each of the other 63. A read of the line of the highest
+// CQID follows the tick.
 bool body_rd_timeout_bank(Bench &b, Rng &) {
   std::vector<uint64_t> held;
   for (int k = 0; k < kTrackersPerBank; ++k) held.push_back(bank_line(kGroup, 1, k, 0));
-  return run_bulk(b, "rd_timeout_bank", held, 64);
+  return run_bulk(b, "rd_timeout_bank", held, 64, true);
 }
 
 // The same with every read tracker of the four banks, four reads on each port and ID, so the model also allows
@@ -1125,5 +1156,317 @@ bool body_write_timeout_bulk(Bench &b, Rng &rng) {
       ++landed;
   }
   printf("%s: %d of 64 late pulls reached host memory\n", g_test, landed);
+  return wrap_up(b, f);
+}
+
+// LATE FILL OF AN ORPHAN AMONG TIMEOUT INSTALLS
+// Ten reads of bank 0 time out on one tick. The highest of their trackers gets a late GO-E and H2D Data 2 to 200
+// cycles after the tick, and eight other fills of the bank complete right behind it. A timed-out tracker joins the
+// install order only once S0 has taken its timeout install, which is before its SLVERR, so the fills behind it keep
+// the windows the snoop-bound model gives them, and the late fill installs within 15 + 10 r cycles of the later of
+// its last message and its SLVERR. Every line is snooped just after its window and must meet the fast-class bound.
+bool body_rd_timeout_late_fill(Bench &b, Rng &rng) {
+  constexpr uint32_t kTick = 64;
+  constexpr int kHeld = 10;
+  constexpr int kBehind = 8;
+  const int delays[] = {2, 6, 12, 25, 50, 100, 200};
+  ReadFrame f;
+  begin(b, f, "rd_timeout_late_fill", kHeldStart);
+  HostModel &h = b.host;
+  int serial = 0, slot = 0;
+  auto next_line = [&] {
+    const int n = serial++;
+    return bank_line(kGroup + 3, 0, n % 64, 1 + n / 64);
+  };
+
+  for (int round = 0; round < static_cast<int>(sizeof delays / sizeof delays[0]) && !b.fatal(); ++round) {
+    std::vector<uint64_t> held, behind;
+    for (int k = 0; k < kHeld; ++k) held.push_back(next_line());
+    for (int k = 0; k < kBehind; ++k) behind.push_back(next_line());
+    h.knobs.hold_answers = true;
+    size_t events_from = h.events.size();
+    issue(b, held, slot);
+    slot += kHeld;
+    if (!take_requests(b, f, held, events_from, "the requests of the held reads")) return false;
+    set_tick(b, kTick);
+    const uint64_t ticks_on = b.cycle();
+
+    // the fills behind are allocated late enough never to time out
+    if (!b.run_until([&] { return b.cycle() >= ticks_on + 6 * kTick + 8; }, 7 * kTick, "the sixth tick period"))
+      return false;
+    events_from = h.events.size();
+    issue(b, behind, slot);
+    slot += kBehind;
+    if (!take_requests(b, f, behind, events_from, "the requests of the fills behind")) return false;
+
+    uint64_t late_line = held[0];
+    for (uint64_t line : held)
+      if (f.probe.find(line)->cqid > f.probe.find(late_line)->cqid) late_line = line;
+    const uint64_t tick = h.ticks().after_periods(f.probe.find(late_line)->request, iny::kAgeLimit);
+    const uint64_t late_at = tick + static_cast<uint64_t>(delays[round]);
+    h.knobs.hold_answers = false;
+    h.knobs.go_delay = h.knobs.data_delay = 0;
+    while (b.cycle() < late_at && !b.fatal()) b.step();
+    h.release_answer(late_line, b.cycle());
+    for (int k = 0; k < kBehind && !b.fatal(); ++k) {
+      b.run(3);
+      h.release_answer(behind[k], b.cycle());
+    }
+
+    // snoops at the window ends, the late fill's once its SLVERR is seen
+    const std::vector<iny::FillRecord> &records = h.fill_records();
+    auto record_of = [&](uint64_t line) {
+      for (size_t i = records.size(); i-- > 0;)
+        if (records[i].line == line) return i;
+      return records.size();
+    };
+    std::vector<uint64_t> lines = behind;
+    lines.push_back(late_line);
+    std::map<uint64_t, uint64_t> snoop_after;
+    std::set<uint64_t> snooped;
+    const uint64_t limit = b.cycle() + 4000;
+    while (snooped.size() < lines.size() && !b.fatal()) {
+      if (b.cycle() > limit) {
+        FAIL(b, "round %d: %zu of %zu fill lines snooped by cycle %llu", round, snooped.size(), lines.size(),
+             ull(limit));
+        return false;
+      }
+      const std::vector<uint64_t> latest = iny::installs_latest(records, h.timeout_dues());
+      for (uint64_t line : lines) {
+        if (snoop_after.count(line)) continue;
+        const size_t r = record_of(line);
+        const uint64_t last = iny::last_message(records[r]);
+        if (!last) continue;
+        if (line != late_line) {
+          snoop_after[line] = latest[r];
+          continue;
+        }
+        const Read *late = f.probe.find(late_line);
+        if (!late->answer) continue;
+        const uint64_t join = std::max(last, late->answer);
+        uint64_t ahead = 0;
+        for (uint64_t other : behind) {
+          const size_t o = record_of(other);
+          const uint64_t other_last = iny::last_message(records[o]);
+          ahead += other_last && other_last <= join && latest[o] >= last;
+        }
+        snoop_after[line] = join + iny::install_window(ahead, true);
+      }
+      for (const auto &entry : snoop_after)
+        if (!snooped.count(entry.first) && b.cycle() > entry.second && h.snoop(entry.first, pick_snoop_op(rng)))
+          snooped.insert(entry.first);
+      b.step();
+    }
+    h.knobs.go_delay = h.knobs.data_delay = -1;
+    if (!b.run_until([&] { return f.probe.answered(held) == held.size() && f.probe.answered(behind) == behind.size(); },
+                     20 * kTick, "the held and the late reads"))
+      return false;
+    b.run(200);
+
+    for (uint64_t line : held) {
+      const Read *r = f.probe.find(line);
+      if (r->resp != iny::axi_resp::SLVERR)
+        FAIL(b, "round %d: timed-out read of line 0x%llx (CQID %u) answered resp %u", round, ull(line), r->cqid,
+             r->resp);
+    }
+    for (uint64_t line : behind) {
+      const Read *r = f.probe.find(line);
+      if (r->resp != iny::axi_resp::OKAY)
+        FAIL(b, "round %d: read of line 0x%llx (CQID %u) behind the late fill answered resp %u", round, ull(line),
+             r->cqid, r->resp);
+    }
+    const std::vector<iny::SnoopRecord> &snoops = h.snoop_records();
+    const std::vector<iny::SnoopVerdict> verdicts = h.judge_snoops();
+    for (uint64_t line : lines) {
+      size_t s = snoops.size();
+      for (size_t i = 0; i < snoops.size() && s == snoops.size(); ++i)
+        if (snoops[i].line == line && snoops[i].accept > snoop_after[line]) s = i;
+      if (s == snoops.size() || !verdicts[s].judged) {
+        FAIL(b, "round %d: the snoop of line 0x%llx was not answered", round, ull(line));
+        continue;
+      }
+      const iny::SnoopVerdict &v = verdicts[s];
+      if (v.fast_seen > v.fast_bound)
+        FAIL(b, "round %d: %s line 0x%llx, late fill %d cycles after the tick at %llu: snoop accepted at %llu after "
+             "the latest install %llu took %llu counted cycles against the fast bound %llu", round,
+             line == late_line ? "late-filled" : "fill", ull(line), delays[round], ull(tick), ull(snoops[s].accept),
+             ull(snoop_after[line]), ull(v.fast_seen), ull(v.fast_bound));
+    }
+    printf("%s: round %d: late GO-E and data %d cycles after the tick for CQID %u, its SLVERR at %llu, snooped "
+           "after %llu\n", g_test, round, delays[round], f.probe.find(late_line)->cqid,
+           ull(f.probe.find(late_line)->answer), ull(snoop_after[late_line]));
+
+    // TIMEOUT for each held read, one orphan freed by the late fill, then the rest
+    std::vector<iny::Expired> expired;
+    for (uint64_t line : held) expired.push_back({f.probe.find(line)->cqid, true, line});
+    f.log.tick_timeouts(iny::err_source::ReadTrackers, 0, expired);
+    f.log.orphaned(kHeld);
+    f.log.orphan_freed(1);
+    expect_log(b, g_test, f.log, "after the late fill");
+    set_tick(b, 0);
+    std::vector<uint64_t> still_held;
+    for (uint64_t line : held)
+      if (line != late_line) still_held.push_back(line);
+    if (!late_answers(b, f, still_held)) return false;
+    clear_log(b, f.log);
+  }
+  return wrap_up(b, f);
+}
+
+namespace {
+
+struct Candidate {
+  int cls;
+  uint32_t id;
+  uint64_t line;
+  const char *what;
+};
+
+uint32_t want_first(const Candidate &c) {
+  return INY_ERR_FIRST_VALID_MASK | static_cast<uint32_t>(c.cls) | (c.id << INY_ERR_FIRST_ID_SHIFT);
+}
+
+bool is_first(const LogView &v, const Candidate &c) {
+  const uint64_t addr = c.line << 6;
+  return v.first == want_first(c) && v.addr_lo == static_cast<uint32_t>(addr) &&
+         v.addr_hi == (static_cast<uint32_t>(addr >> 32) & INY_ERR_FIRST_ADDR_HI_MASK);
+}
+
+}  // namespace
+
+// GO-ERR AND POISON LOGGED WITH THE INSTALL
+// GO_ERR and POISON_RECEIVED of a read fill are logged when its install enters the bank, which can be as late as the
+// end of its install window. Fill F0 of one bank completes behind eight other fills of that bank, with GO-Err or
+// with poisoned data, and in half the rounds with timeout installs of that bank due. In half the rounds fill F1 of
+// the next bank completes 35 cycles after F0 with the same error, and either may then be recorded. An illegal GO
+// for a free read CQID is accepted 33 cycles after the latest install of F0, so the causes of the two events are
+// more than 32 cycles apart and F0 (or F1, or a TIMEOUT that its bank logged first) must be recorded, never the
+// illegal message.
+bool body_err_first_go_err(Bench &b, Rng &) {
+  constexpr int kAhead = 8;
+  constexpr int kTimeouts = 4;
+  constexpr uint32_t kTickShort = 16;
+  constexpr uint64_t kApart = 33;
+  ReadFrame f;
+  begin(b, f, "err_first_go_err", kHeldStart);
+  HostModel &h = b.host;
+  int serial = 0, slot = 0, widened = 0;
+  auto next_line = [&](int bank) {
+    const int n = serial++;
+    return bank_line(kGroup + 4, bank, n % 64, 1 + n / 64);
+  };
+  const std::vector<iny::FillRecord> &records = h.fill_records();
+  auto record_of = [&](uint64_t line) {
+    for (size_t i = records.size(); i-- > 0;)
+      if (records[i].line == line) return i;
+    return records.size();
+  };
+
+  for (int round = 0; round < 16 && !b.fatal(); ++round) {
+    const bool poison = round & 1, timeouts = round & 2, second = round & 4;
+    const int bank = round % 4, next_bank = (bank + 1) % 4;
+    const int cls = poison ? INY_ERR_POISON_RECEIVED : INY_ERR_GO_ERR;
+    clear_log(b);
+    h.knobs.hold_answers = true;
+
+    std::vector<uint64_t> held;
+    if (timeouts) {
+      for (int k = 0; k < kTimeouts; ++k) held.push_back(next_line(bank));
+      const size_t from = h.events.size();
+      issue(b, held, slot);
+      slot += kTimeouts;
+      if (!take_requests(b, f, held, from, "the reads that time out")) return false;
+      set_tick(b, kTickShort);
+      b.run(7 * kTickShort - 40);
+    }
+    std::vector<uint64_t> ahead;
+    for (int k = 0; k < kAhead; ++k) ahead.push_back(next_line(bank));
+    const uint64_t f0 = next_line(bank), f1 = next_line(next_bank);
+    std::vector<uint64_t> lines = ahead;
+    lines.push_back(f0);
+    lines.push_back(f1);
+    const size_t from = h.events.size();
+    issue(b, lines, slot);
+    slot += static_cast<int>(lines.size());
+    if (!take_requests(b, f, lines, from, "the fills")) return false;
+
+    // the fills ahead, then F0 with its data last
+    h.knobs.hold_answers = false;
+    h.knobs.go_delay = h.knobs.data_delay = 0;
+    for (uint64_t line : ahead) h.release_answer(line, b.cycle());
+    if (!second) h.release_answer(f1, b.cycle());
+    b.step();
+    h.knobs.data_delay = kAhead + 1;
+    (poison ? h.knobs.poison : h.knobs.go_err) = 1.0;
+    h.release_answer(f0, b.cycle());
+    b.step();
+    h.knobs.poison = h.knobs.go_err = 0.0;
+    h.knobs.data_delay = 0;
+    const size_t r0 = record_of(f0);
+    if (!b.run_until([&] { return iny::last_message(records[r0]) != 0; }, 400, "the messages of F0")) return false;
+    const uint64_t last0 = iny::last_message(records[r0]);
+    std::vector<bool> wide;
+    uint64_t latest0 = iny::installs_latest(records, h.timeout_dues(), &wide)[r0];
+    widened += wide[r0];
+
+    if (second) {
+      while (b.cycle() < last0 + 35 && !b.fatal()) b.step();
+      (poison ? h.knobs.poison : h.knobs.go_err) = 1.0;
+      h.release_answer(f1, b.cycle());
+      b.step();
+      h.knobs.poison = h.knobs.go_err = 0.0;
+    }
+
+    // the window may still widen while timeout installs fall due
+    latest0 = std::max(latest0, iny::installs_latest(records, h.timeout_dues())[r0]);
+    const uint32_t free_cqid = static_cast<uint32_t>(((bank + 2) % 4) << 6 | 63);
+    while (b.cycle() < latest0 + kApart && !b.fatal()) b.step();
+    h.send_raw_rsp(iny::h2d_rsp::GO, free_cqid, iny::go_state::I, 0);
+    const LinkEvent *illegal = nullptr;
+    if (!b.run_until([&] { return (illegal = rsp_for(h, from, free_cqid)) != nullptr; }, 200, "the illegal GO"))
+      return false;
+    const uint64_t illegal_at = illegal->cycle;
+    b.run(200);
+
+    const LogView v = read_view(b);
+    std::map<int, uint32_t> counts = {{cls, second ? 2u : 1u}, {INY_ERR_ILLEGAL_MESSAGE, 1}};
+    if (timeouts) counts[INY_ERR_TIMEOUT] = kTimeouts;
+    expect_counts(b, v, counts, "after F0 and the illegal GO");
+    std::vector<Candidate> allowed = {{cls, f.probe.find(f0)->cqid, f0, "F0"}};
+    if (second) allowed.push_back({cls, f.probe.find(f1)->cqid, f1, "F1"});
+    if (timeouts) {
+      uint32_t lowest = f.probe.find(held[0])->cqid;
+      uint64_t lowest_line = held[0];
+      for (uint64_t line : held)
+        if (f.probe.find(line)->cqid < lowest) {
+          lowest = f.probe.find(line)->cqid;
+          lowest_line = line;
+        }
+      allowed.push_back({INY_ERR_TIMEOUT, lowest, lowest_line, "the first TIMEOUT"});
+    }
+    const Candidate *recorded = nullptr;
+    for (const Candidate &c : allowed)
+      if (is_first(v, c)) recorded = &c;
+    if (!recorded)
+      FAIL(b, "round %d: ERR_FIRST_CLASS 0x%08x, ADDR 0x%05x_%08x: F0 (CQID %u, %s, last message %llu, latest install "
+           "%llu%s) was not recorded ahead of the illegal GO accepted at %llu", round, v.first, v.addr_hi,
+           v.addr_lo, f.probe.find(f0)->cqid, kClassNames[cls], ull(last0), ull(latest0),
+           timeouts ? " with timeout installs due" : "", ull(illegal_at));
+    else
+      printf("%s: round %d: %s F0 %s, timeouts %s: %s recorded, illegal GO %llu cycles after F0's latest install\n",
+             g_test, round, kClassNames[cls], second ? "and F1" : "alone", timeouts ? "due" : "none",
+             recorded->what, ull(illegal_at - latest0));
+
+    // late answers and a clean log for the next round
+    set_tick(b, 0);
+    h.release_answers(b.cycle());
+    if (!b.run_until([&] { return all_idle(b); }, 20000, "the late answers")) return false;
+    h.knobs.go_delay = h.knobs.data_delay = -1;
+  }
+  printf("%s: %d rounds with F0's window widened by timeout installs\n", g_test, widened);
+  if (!widened) FAIL(b, "no round had timeout installs due in F0's window");
+  clear_log(b);
+  clear_log(b, f.log);
+  h.stats.poison = h.stats.go_err = 0;
   return wrap_up(b, f);
 }

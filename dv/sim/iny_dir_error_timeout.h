@@ -9,5 +9,7 @@ bool body_rd_timeout_fills(Bench &b, Rng &rng);
 bool body_err_first_tie(Bench &b, Rng &rng);
 bool body_wr_timeout_tie(Bench &b, Rng &rng);
 bool body_write_timeout_bulk(Bench &b, Rng &rng);
+bool body_rd_timeout_late_fill(Bench &b, Rng &rng);
+bool body_err_first_go_err(Bench &b, Rng &rng);
 
 #endif

@@ -1000,3 +1000,128 @@ bool body_link_down_tracker_window(Bench &b, Rng &rng) {
     if (!stats.snoops.count(k)) FAIL(b, "no snoop was accepted %lld cycles before the fall", sll(k));
   return wrap_up(b, f);
 }
+
+// LINK-DOWN WITH FILL MESSAGES IN FLIGHT
+// Eight reads of each bank are answered so that their GOs and H2D Data transfer up to the cycle link_up falls,
+// half with the data last and half with the GO last, and messages accepted up to the fall are applied in the first
+// cycles of recovery. After activation every read tracker is taken again by 64 new reads of each bank, answered a
+// while later, and every new read must return the host's line with OKAY only after its own GO and H2D Data have
+// transferred.
+namespace {
+
+constexpr uint64_t kGroupFillOrder = 0x3B;
+constexpr int kFillsPerBank = 8;
+constexpr int kTrackersPerBank = 64;
+
+struct Fill {
+  uint64_t line = 0;
+  uint32_t cqid = 0;
+  uint64_t request = 0;
+};
+
+bool request_all(Bench &b, const std::vector<uint64_t> &lines, std::vector<Fill> *fills) {
+  HostModel &h = b.host;
+  const size_t from = h.events.size();
+  h.knobs.hold_answers = true;
+  for (size_t k = 0; k < lines.size(); ++k)
+    b.engines[k % kPorts]->push(read_burst(lines[k], static_cast<uint8_t>(k / kPorts % kAxiIds)));
+  fills->clear();
+  for (uint64_t line : lines) {
+    const LinkEvent *request = nullptr;
+    if (!wait_request(b, from, line, &request, 6000, "the reads of the round")) return false;
+    fills->push_back({line, request->id, request->cycle});
+  }
+  return true;
+}
+
+uint64_t last_transfer(const HostModel &h, size_t from, const Fill &fill) {
+  uint64_t go = 0, data = 0;
+  for (size_t i = from; i < h.events.size(); ++i) {
+    const LinkEvent &e = h.events[i];
+    if (e.id != fill.cqid || e.cycle < fill.request) continue;
+    if (e.channel == Link::H2dRsp && e.opcode == iny::h2d_rsp::GO && !go) go = e.cycle;
+    if (e.channel == Link::H2dData && !data) data = e.cycle;
+  }
+  return go && data ? std::max(go, data) : 0;
+}
+
+uint64_t fill_line(int bank, int n) { return bank_line(kGroupFillOrder, bank, n % 64, 1 + n / 64); }
+
+bool fill_order_round(Bench &b, Frame &f, int round, int *serial, std::set<int> *in_flight) {
+  HostModel &h = b.host;
+  std::vector<uint64_t> lines;
+  for (int k = 0; k < 4 * kFillsPerBank; ++k) lines.push_back(fill_line(k % 4, (*serial)++));
+  std::vector<Fill> fills;
+  if (!request_all(b, lines, &fills)) return false;
+
+  // half the fills with the data last, half with the GO last, and the fall among the last messages
+  const size_t events_from = h.events.size();
+  h.knobs.hold_answers = false;
+  constexpr int kLastAt = 40;
+  for (size_t k = 0; k < lines.size(); ++k) {
+    const int at = kLastAt - static_cast<int>(k);
+    h.knobs.go_delay = k % 2 ? at : 0;
+    h.knobs.data_delay = k % 2 ? 0 : at;
+    h.release_answer(lines[k], b.cycle());
+    b.step();
+  }
+  const uint64_t fall = b.cycle() + kLastAt - lines.size() + static_cast<uint64_t>(round % 12);
+  while (b.cycle() < fall && !b.fatal()) b.step();
+  b.set_link(false);
+  int late = 0;
+  for (const Fill &fill : fills) {
+    const uint64_t end = last_transfer(h, events_from, fill);
+    late += end && end + 2 > fall;
+  }
+  in_flight->insert(late);
+  h.knobs.go_delay = h.knobs.data_delay = -1;
+  b.run(8);
+  b.set_link(true);
+  if (!b.run_until([&] { return h.link_active(); }, 20000, "the activation")) return false;
+  if (!b.wait_recovery_done()) return false;
+  if (!settle(b, 20000, "the aborted reads")) return false;
+
+  // every tracker taken again, answered 40 cycles later
+  std::vector<uint64_t> again;
+  for (int k = 0; k < 4 * kTrackersPerBank; ++k) again.push_back(fill_line(k % 4, (*serial)++));
+  std::vector<Fill> reuse;
+  const size_t ops_from = f.probe.ops.size(), reuse_events = h.events.size();
+  if (!request_all(b, again, &reuse)) return false;
+  int same = 0;
+  for (const Fill &o : fills)
+    for (const Fill &n : reuse) same += n.cqid == o.cqid;
+  b.run(40);
+  h.knobs.hold_answers = false;
+  h.release_answers(b.cycle());
+  if (!settle(b, 20000, "the reads after activation")) return false;
+  for (const Fill &n : reuse) {
+    const Op *op = f.probe.find(false, n.line, ops_from);
+    const uint64_t end = last_transfer(h, reuse_events, n);
+    if (!op || !op->answered || op->resp != iny::axi_resp::OKAY)
+      FAIL(b, "round %d: read of line 0x%llx (CQID %u) after activation answered %s", round, ull(n.line), n.cqid,
+           op && op->answered ? "SLVERR" : "never");
+    else if (!end || op->answer <= end)
+      FAIL(b, "round %d: read of line 0x%llx (CQID %u) after activation answered at %llu, its last message "
+           "transferred at %llu", round, ull(n.line), n.cqid, ull(op->answer), ull(end));
+  }
+  if (same != static_cast<int>(fills.size()))
+    FAIL(b, "round %d: %d of the %zu aborted trackers were taken again", round, same, fills.size());
+  return !b.fatal();
+}
+
+}  // namespace
+
+bool body_link_down_fill_order(Bench &b, Rng &) {
+  Frame f;
+  begin(b, f, "link_down_fill_order", kTickEnd);
+  set_tick(b, 0);
+  std::set<int> in_flight;
+  int serial = 0;
+  for (int round = 0; round < 12 && !b.fatal(); ++round)
+    if (!fill_order_round(b, f, round, &serial, &in_flight)) return false;
+  std::string counts;
+  for (int n : in_flight) counts += " " + std::to_string(n);
+  printf("%s: fills completed by messages applied after the fall:%s\n", g_test, counts.c_str());
+  if (in_flight.empty() || *in_flight.rbegin() < 2) FAIL(b, "fewer than two fills completed after a link-down");
+  return wrap_up(b, f);
+}

@@ -10,5 +10,6 @@ bool body_link_down_fence(Bench &b, Rng &rng);
 bool body_link_down_twice(Bench &b, Rng &rng);
 bool body_link_down_unbound(Bench &b, Rng &rng);
 bool body_link_down_tracker_window(Bench &b, Rng &rng);
+bool body_link_down_fill_order(Bench &b, Rng &rng);
 
 #endif

@@ -4,5 +4,7 @@
 #include "iny_bench.h"
 
 bool body_read_tracker_after_hold(Bench &b, Rng &rng);
+bool body_go_snoop_order(Bench &b, Rng &rng);
+bool body_fill_same_cycle(Bench &b, Rng &rng);
 
 #endif

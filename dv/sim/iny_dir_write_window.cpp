@@ -1358,3 +1358,159 @@ bool body_tracker_window_reuse(Bench &b, Rng &rng) {
     if (!reuse_case(b, w, rng, c)) return false;
   return finish(b, w);
 }
+
+namespace {
+
+// FRESH OPERATIONS AFTER THE CANCEL OF AN ORPHAN
+// Offsets of the fresh operation from the snoop's D2H Rsp, per kind, and the rounds that put it after that
+// response while the last parked write had not been answered yet.
+struct MarkReach {
+  std::map<int, std::map<int64_t, int>> offsets;
+  std::map<int, int> behind_parked;
+  int cancelled = 0, rounds = 0;
+};
+
+constexpr int kChain = 10;  // writes of X parked at the orphaning, the first one included
+
+// X is M and the strong write S1 evicts it. The DirtyEvict W cannot go out for lack of D2H Req credits, S1 parks
+// on W and nine more strong, flush and weak writes of X park behind S1. W times out, and a SnpInv of X arrives
+// `snoop_at` cycles after the planned SLVERR of S1, so it cancels the orphaned W. A fresh operation of X is accepted
+// `probe_at` cycles from the snoop's H2D Req. Every parked write was waiting at the orphaning and must fail. The
+// fresh operation must complete with OKAY once the snoop has answered, because from then on no tracker of X exists,
+// and ORPHAN_COUNT must drop to 0 with the cancel.
+bool mark_round(Bench &b, Sweep &w, Rng &rng, int phase, int snoop_at, int probe_at, int kind, MarkReach &at) {
+  HostModel &h = b.host;
+  const HeldCase &c = kTimeoutCases[1];
+  Round r = new_round(b, w, w.rounds % 4);
+  if (!prepare(b, rng, kDirtyEvict, r.x)) return false;
+  r.events_from = h.events.size();
+  r.ops_from = w.probe.ops.size();
+  const uint32_t before = timeout_count(b);
+  r.axi_port = (r.port + 1) % kPorts;
+
+  h.knobs.hold_writes = true;
+  if (!starve_credits(b, w, rng, false)) return false;
+  while (b.cycle() % kTick != static_cast<uint64_t>(phase) && !b.fatal()) b.step();
+  const uint64_t push = b.cycle() + kTick;
+  const std::string key = std::string("timeout ") + c.name + " on phase " + std::to_string(phase);
+  const uint64_t planned = push + static_cast<uint64_t>(w.lat(key, 8 * kTick));
+  const uint64_t snoop_cycle = planned + static_cast<uint64_t>(snoop_at);
+  if (!h.snoop(r.x, iny::h2d_req::SnpInv, true, snoop_cycle)) {
+    FAIL(b, "round %d: the host refused a snoop of line 0x%llx", r.index, ull(r.x));
+    return false;
+  }
+  static const uint32_t classes[] = {iny::write_class::Strong, iny::write_class::Flush, iny::write_class::Weak};
+  Plan plan;
+  const AxiBurst first = trigger_burst(rng, kDirtyEvict, r.x, 1, iny::write_class::Strong);
+  plan.at(push, [&b, &r, first] { b.engines[r.port]->push(first); });
+  for (int j = 1; j < kChain; ++j) {
+    const uint32_t cls = classes[j % 3];
+    const AxiBurst parked = write_burst(rng, r.x, static_cast<uint8_t>(1 + j), cls, cls == iny::write_class::Weak);
+    const int port = (r.port + 2 + j % 3) % kPorts;  // never the fresh operation's port
+    plan.at(push + 4 + static_cast<uint64_t>(j), [&b, port, parked] { b.engines[port]->push(parked); });
+  }
+  const AxiBurst fresh = probe_burst(rng, kind, r.x, static_cast<uint8_t>(12 + r.index % 4));
+  r.axi_write = fresh.write;
+  const int64_t lead = w.lat(fresh.write ? "AXI write accept" : "AXI read accept", 1);
+  plan.at(static_cast<uint64_t>(static_cast<int64_t>(snoop_cycle) + probe_at - lead), [&b, &r, fresh] {
+    b.engines[r.axi_port]->push(fresh);
+    r.axi_push = b.cycle();
+  });
+  if (!plan.run(b)) return false;
+
+  LinkEvent snoop, answer;
+  if (!b.run_until([&] { return find_event(h, r.events_from, Link::D2hRsp, r.x, -1, &answer) && axi_op(w, r); },
+                   2000, "the snoop answer and the fresh operation of X"))
+    return false;
+  b.run(20);
+  const uint32_t orphans = csr_read(b, INY_REG_ORPHAN_COUNT);
+  if (!settle(b, "the end of the round")) return false;
+  calibrate_axi(w, r);
+  find_event(h, r.events_from, Link::H2dReq, r.x, -1, &snoop);
+
+  const uint32_t logged = timeout_count(b) - before;
+  const Op *probe = axi_op(w, r);
+  std::vector<const Op *> parked;
+  for (size_t i = r.ops_from; i < w.probe.ops.size(); ++i) {
+    const Op &op = w.probe.ops[i];
+    if (op.line == r.x && &op != probe) parked.push_back(&op);
+  }
+  if (!probe || !probe->answered || static_cast<int>(parked.size()) != kChain) {
+    FAIL(b, "round %d: the fresh operation or one of the %d parked writes of line 0x%llx is missing", r.index,
+         kChain, ull(r.x));
+    return false;
+  }
+  const bool orphaned = logged == 1;
+  int parked_failed = 0;
+  uint64_t tail = 0;
+  for (const Op *op : parked) {
+    if (!op->answered) FAIL(b, "round %d: a parked write of X on port %d was never answered", r.index, op->port);
+    parked_failed += op->resp != iny::axi_resp::OKAY;
+    tail = std::max(tail, op->answer);
+  }
+  LinkEvent data;
+  const bool snoop_data = find_event(h, r.events_from, Link::D2hData, r.x, 1, &data);
+  const bool evict_sent = find_event(h, r.events_from, Link::D2hReq, r.x, iny::d2h_req::DirtyEvict, &data);
+  const bool slverr_probe = probe->resp != iny::axi_resp::OKAY;
+  const int64_t offset = static_cast<int64_t>(probe->accept) - static_cast<int64_t>(answer.cycle);
+
+  if (logged > 1) FAIL(b, "round %d: %u TIMEOUT events for one DirtyEvict", r.index, logged);
+  if (snoop_data == evict_sent)
+    FAIL(b, "round %d: the dirty line of X left %s", r.index, snoop_data ? "twice" : "never");
+  if (orphaned && parked_failed != kChain)
+    FAIL(b, "round %d: W timed out, yet %d of the %d writes parked on it answered OKAY", r.index,
+         kChain - parked_failed, kChain);
+  if (!orphaned && (parked_failed || slverr_probe))
+    FAIL(b, "round %d: W was cancelled before its timeout, yet an operation of X answered SLVERR", r.index);
+  if (orphaned && snoop_data) {
+    ++at.cancelled;
+    if (orphans != 0) FAIL(b, "round %d: ORPHAN_COUNT is %u after the snoop cancelled the orphaned W", r.index, orphans);
+    if (offset >= 0 && slverr_probe)
+      FAIL(b, "round %d: %s of X accepted at %llu, %lld cycles after the snoop answered %s at %llu, answered SLVERR "
+           "(last parked write answered at %llu)", r.index, axi_kind_name(kind), ull(probe->accept),
+           static_cast<long long>(offset), snoop_rsp_name(answer.opcode), ull(answer.cycle), ull(tail));
+    ++at.offsets[kind][offset];
+    at.behind_parked[kind] += offset >= 0 && probe->accept < tail;
+  }
+  if (orphaned && !snoop_data && orphans != 1)
+    FAIL(b, "round %d: ORPHAN_COUNT is %u with W orphaned and not cancelled", r.index, orphans);
+  ++at.rounds;
+  if (b.options.verbose)
+    printf("%s: round %d, %s, TIMEOUT %u, snoop at %llu answered %s at %llu, %d parked writes failed, the last "
+           "answered at %llu, fresh %s at %+lld\n", g_test, r.index, axi_kind_name(kind), logged, ull(snoop.cycle),
+           snoop_rsp_name(answer.opcode), ull(answer.cycle), parked_failed, ull(tail),
+           slverr_probe ? "SLVERR" : "OKAY", static_cast<long long>(offset));
+  return !b.fatal();
+}
+
+}  // namespace
+
+// The fresh operation is a read, a partial ownership write or a partial weak write, accepted from 4 cycles before
+// to 20 after the snoop's H2D Req, which lands 1 to 4 cycles after the planned SLVERR of S1.
+bool body_tracker_window_timeout_mark(Bench &b, Rng &rng) {
+  Sweep w;
+  if (!begin(b, w, "tracker_window_timeout_mark", 0x1CC)) return false;
+  set_tick(b, kTick);
+  std::vector<int> phases;
+  if (!timeout_phases(b, w, rng, kTimeoutCases[1], &phases)) return false;
+  const int kinds[] = {kRead, kOwnPartial, kWeakPartial};
+  MarkReach at;
+  int n = 0;
+  for (int kind : kinds)
+    for (int probe_at = -4; probe_at <= 20; probe_at += 2, ++n)
+      if (!mark_round(b, w, rng, phases[n % 3], 1 + n % 4, probe_at, kind, at)) return false;
+  set_tick(b, 0);
+  csr_write(b, INY_REG_ERR_COUNT(INY_ERR_TIMEOUT), 0);
+  csr_write(b, INY_REG_IRQ_STATUS, 1u << INY_ERR_TIMEOUT);
+
+  printf("%s: %d rounds, %d with W orphaned and then cancelled by the snoop\n", g_test, at.rounds, at.cancelled);
+  for (int kind : kinds) {
+    std::set<int64_t> seen;
+    for (const auto &entry : at.offsets[kind]) seen.insert(entry.first);
+    printf("%s: %s accepted at%s from the snoop answer, %d of them after it while a parked write was unanswered\n", g_test,
+           axi_kind_name(kind), offsets(seen).c_str(), at.behind_parked[kind]);
+    if (!at.behind_parked[kind])
+      FAIL(b, "no %s of X was accepted after the snoop answer while a parked write still waited", axi_kind_name(kind));
+  }
+  return finish(b, w);
+}

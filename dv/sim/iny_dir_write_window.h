@@ -11,6 +11,7 @@ bool body_tracker_window_answer_weak(Bench &b, Rng &rng);
 bool body_tracker_window_read(Bench &b, Rng &rng);
 bool body_tracker_window_own(Bench &b, Rng &rng);
 bool body_tracker_window_timeout_evict(Bench &b, Rng &rng);
+bool body_tracker_window_timeout_mark(Bench &b, Rng &rng);
 bool body_tracker_window_timeout(Bench &b, Rng &rng);
 bool body_tracker_window_link(Bench &b, Rng &rng);
 bool body_tracker_window_reuse(Bench &b, Rng &rng);

@@ -749,6 +749,10 @@ const std::vector<Scenario> &scenarios() {
       {"weak_cap_wake", "weak writes at WEAK_WRITE_CAP, ExtCmp timing and orphaned cap holders", 0, 0.0, nullptr, host(directed::kExactHost), directed(body_weak_cap_wake)},
       {"snoop_rsp_count", "one D2H Rsp per snoop: lone, back to back, tracker reuse, link-down", 0, 0.0, nullptr, host(directed::kExactHost), directed(body_snoop_rsp_count)},
       {"read_tracker_after_hold", "bank 0 misses around an illegal message for a bank 1 read", 0, 0.0, nullptr, host(directed::kExactHost), directed(body_read_tracker_after_hold)},
+      {"go_snoop_order", "a GO alone on lane 0 one cycle after another fill's H2D Data behind busy installs, each "
+       "line snooped after its window", 0, 0.0, nullptr, host(directed::kReadyHost), directed(body_go_snoop_order)},
+      {"fill_same_cycle", "GO and H2D Data of a tracker in one cycle on either lane, three fills of a bank complete "
+       "in one cycle, then reuse", 0, 0.0, nullptr, host(directed::kReadyHost), directed(body_fill_same_cycle)},
       {"drop_then_answer", "GO_WritePull_Drop for a DirtyEvict, WrInv, ItoMWr and RdOwn, then the legal answer", 0,
        0.0, nullptr, host(directed::kCleanHost), directed(body_drop_then_answer)},
       {"drop_free_cqid", "GO_WritePull_Drop and other H2D Rsp for free, retired and out-of-range CQIDs", 0, 0.0,
@@ -781,14 +785,24 @@ const std::vector<Scenario> &scenarios() {
        nullptr, host(directed::kReadyHost), directed(body_rd_timeout_banks)},
       {"rd_timeout_fills", "read timeouts in two banks with fills of every bank completing among them, snooped at "
        "the end of their install windows", 0, 0.0, nullptr, host(directed::kReadyHost), directed(body_rd_timeout_fills)},
+      {"rd_timeout_late_fill", "late GO-E and data for the highest of ten orphans of a bank, fills completing behind "
+       "it", 0, 0.0, nullptr, host(directed::kReadyHost), directed(body_rd_timeout_late_fill)},
+      {"err_first_go_err", "GO-Err and poisoned fills behind eight fills of a bank, with and without timeout installs "
+       "due, against a later illegal GO", 0, 0.0, nullptr, host(directed::kReadyHost), directed(body_err_first_go_err)},
       {"rt_tick_orphan_window", "reads of a line whose read tracker is orphaned on a tick shared with others", 0,
        0.0, nullptr, host(directed::kCleanHost), directed(body_rt_tick_orphan_window)},
       {"clflush_orphan_window", "reads of a line around the timeout and the GO-I of its CLFlush tracker", 0, 0.0,
        nullptr, host(directed::kCleanHost), directed(body_clflush_orphan_window)},
+      {"rd_timeout_snoop_parked", "reads and writes of a line whose orphaned read tracker holds a parked snoop", 0,
+       0.0, nullptr, host(directed::kCleanHost), directed(body_rd_timeout_snoop_parked)},
+      {"write_host_dead", "writes and reads of a line parked on a DirtyEvict that times out with every write CQID "
+       "and tracker held", 0, 0.0, nullptr, host(directed::kCleanHost), directed(body_write_host_dead)},
       {"snoop_pair_data_left", "two snoops of one line, 1 to 3 cycles apart, against an issued DirtyEvict", 0, 0.0,
        nullptr, host(directed::kCleanHost), directed(body_snoop_pair_data_left)},
       {"link_down_tracker_window", "reads and snoops of lines with busy trackers, 0 to 12 cycles before link-down",
        0, 0.0, nullptr, host(directed::kCleanHost), directed(body_link_down_tracker_window)},
+      {"link_down_fill_order", "link-down with H2D Data of fills in every bank in flight, then the same trackers "
+       "for new lines", 0, 0.0, nullptr, host(directed::kCleanHost), directed(body_link_down_fill_order)},
       {"tracker_window_issue_evict", "snoops and AXI operations around the D2H Req of an evict, on either lane", 0,
        0.0, nullptr, host(directed::kWindowHost), directed(body_tracker_window_issue_evict)},
       {"tracker_window_issue_write", "snoops and AXI operations around the D2H Req of a write, on either lane", 0,
@@ -803,6 +817,8 @@ const std::vector<Scenario> &scenarios() {
        nullptr, host(directed::kWindowHost), directed(body_tracker_window_reuse)},
       {"tracker_window_timeout_evict", "snoops and AXI operations around the timeout of an evict", 0, 0.0, nullptr,
        host(directed::kWindowHost), directed(body_tracker_window_timeout_evict)},
+      {"tracker_window_timeout_mark", "fresh operations of a line after a snoop cancelled its orphaned evict, with "
+       "writes still parked", 0, 0.0, nullptr, host(directed::kWindowHost), directed(body_tracker_window_timeout_mark)},
       {"tracker_window_timeout", "snoops and AXI operations around the timeout of a write, CLFlush or read", 0, 0.0,
        nullptr, host(directed::kWindowHost), directed(body_tracker_window_timeout)},
       {"tracker_window_link", "snoops and AXI operations just ahead of a link-down with a tracker held", 0, 0.0,
