@@ -118,6 +118,23 @@ Read trackers and fills
        from 3 before to 6 after each message. Every miss completes, each
        message is logged against the waiting read, and that read completes.
      - Illegal and late messages
+   * - ``go_snoop_order_1``
+     - In each bank six fills complete together to keep the installs busy.
+       Right behind them fill A gets its H2D Data last and fill B its GO
+       last, alone on H2D Rsp lane 0, from two cycles before to three after
+       A's data. The install window of each fill is computed from the
+       transfers alone, in the order of the last transfer and then the lane,
+       and every line is snooped just after its window. The snoop must meet
+       the fast-class bound, and every read returns OKAY after both its
+       messages.
+     - Snoop latency
+   * - ``fill_same_cycle_1``
+     - A tracker gets its GO and H2D Data in one cycle, on GO lane 0 or lane
+       1, and three trackers of one bank complete in one cycle on the two GO
+       lanes and H2D Data. Each line is snooped after its window as in
+       ``go_snoop_order_1``. After each round 24 more reads take the bank's
+       trackers again, and no read may return before its own messages.
+     - Snoop latency
 
 Write trackers and evictions
 ----------------------------
@@ -312,6 +329,17 @@ answered, with SLVERR exactly where the specification fails it.
        first, neither. Pushes on three phases of the tick keep the timeout
        on one tick.
      - Timeouts
+   * - ``tracker_window_timeout_mark_1``
+     - A strong write of X parks on a DirtyEvict held back by credits, and
+       nine strong, flush and weak writes of X park behind it. The evict
+       times out and a SnpInv of X cancels it 1 to 4 cycles after the first
+       SLVERR. A read, a partial ownership write or a partial weak write of
+       X is accepted from 4 cycles before to 20 after the snoop. Every
+       parked write fails, the dirty line leaves once with the snoop data,
+       ORPHAN_COUNT drops to 0 with the cancel, and a fresh operation
+       accepted after the snoop's D2H Rsp completes with OKAY, also while
+       parked writes are still unanswered.
+     - Timeouts
    * - ``tracker_window_timeout_1``
      - The same for an ItoMWr, a WOWrInvF, a CLFlush, a RdAny and a RdOwn.
      - Timeouts
@@ -493,12 +521,34 @@ Errors, timeouts and illegal messages
    * - ``late_duplicate_1``, ``orphan_count_1``
      - A second late message is dropped and logged. ORPHAN_COUNT follows
        three orphans down to zero.
+       An orphaned DirtyEvict and an orphaned CleanEvict that a SnpInv
+       cancels each leave the count.
      - Illegal and late messages
    * - ``fence_orphan_1``, ``flush_orphan_1``
      - An ordered write behind an orphaned weak write, and a whole-cache
        flush with an orphan present, both end in bounded cycles (design
        review S3).
      - Timeouts, Whole-cache flush
+   * - ``write_host_dead_1``
+     - The host answers no write-class request, 64 strong writes hold every
+       write CQID and WEAK_WRITE_CAP is 1. A strong write of an M line makes
+       a DirtyEvict that waits for a CQID and parks on it, and a weak write
+       (with an ordered descriptor behind it on its port), a flush write and
+       two reads of the line park behind. A weak write of another port then
+       holds the only weak slot and 40 strong writes of every bank take
+       every free write tracker. Every operation of the line fails within
+       the timeout bound of the evict, and the evict goes out once after
+       the late answers.
+     - Timeouts
+   * - ``rd_timeout_snoop_parked_1``
+     - A read of X has its GO-E and no data, and a SnpInv of X parks on it.
+       A read, an ownership write and a strong write of X are accepted
+       before the tick, and a read, an ownership write and a weak write
+       after the first SLVERR. Each fails with SLVERR within 200 cycles of
+       the orphaning, while the snoop waits for the data that comes 500 or
+       3000 cycles late and then answers. TIMEOUT is logged once and
+       ORPHAN_COUNT goes 1, then 0.
+     - Timeouts, Snoops
    * - ``rd_hit_miss_tick_3``, ``rw_many_sets_tick_4``
      - Normal traffic with a timeout tick far above the host latency. No
        tracker may time out.
@@ -516,6 +566,9 @@ Errors, timeouts and illegal messages
        each other tracker of the bank, with R order within an ID allowed for.
        TIMEOUT is logged for each with the lowest CQID recorded, and the late
        answers free every orphan (design review H6).
+       In ``rd_timeout_bank_1`` a read of the line of the highest CQID is
+       accepted just after the tick that orphans it, long before its TIMEOUT
+       is logged, and must fail before the late answers.
      - Timeouts, Error classes
    * - ``rd_timeout_fills_1``, ``_2``
      - 48 read trackers of banks 0 and 1 time out on one tick while 16 fills
@@ -525,6 +578,22 @@ Errors, timeouts and illegal messages
        ``10 + 5 r`` in banks 2 and 3, and the snoop must meet the fast-class
        bound (design review H5).
      - Timeouts, Snoop latency
+   * - ``rd_timeout_late_fill_1``
+     - Ten read trackers of bank 0 time out on one tick. The highest gets a
+       late GO-E and H2D Data 2 to 200 cycles after the tick, and eight
+       fills of the bank complete behind it. Each fill line is snooped after
+       its window, and the late-filled line after ``15 + 10 r`` cycles from
+       the later of its last message and its SLVERR. Every snoop meets the
+       fast-class bound, the ten reads fail and the eight return OKAY.
+     - Timeouts, Snoop latency
+   * - ``err_first_go_err_1``
+     - A GO-Err or poisoned fill F0 completes behind eight fills of its
+       bank, with or without timeout installs due, and in half the rounds a
+       fill F1 of the next bank gets the same error 35 cycles later. An
+       illegal GO is accepted 33 cycles after the latest install of F0, and
+       ERR_FIRST must record F0, F1 or the first TIMEOUT, never the illegal
+       message. The counts match.
+     - Error classes, Snoop latency
    * - ``illegal_rsp_busy_1``
      - H2D Rsp opcodes and GO states outside the enums or not allowed by the
        request, and H2D Data for a write tracker, sent to busy trackers. Each
@@ -723,6 +792,13 @@ Maintenance and recovery
        never answers. After recovery the log is empty and each line is
        read again with one RdAny.
      - Reset and link recovery, Snoops
+   * - ``link_down_fill_order_1``
+     - Eight reads of each bank get their GOs and H2D Data up to the cycle
+       link_up falls, half with the data last and half with the GO last.
+       After activation 64 reads of each bank take every read tracker
+       again, and each must return the host's line with OKAY only after its
+       own GO and H2D Data.
+     - Reset and link recovery
 
 Performance
 -----------
