@@ -174,6 +174,16 @@ void dirty_line(Bench &t, uint64_t line, const Line &value) {
   t.own_write(1, 2, line, value);
 }
 
+// A strong write of X held behind the unissued DirtyEvict of the M line, and the TIMEOUT of that evict logged.
+void parked_on_timed_out_evict(Bench &t) {
+  dirty_line(t, X, pattern(7));
+  t.sb().set_timeout_tick(16, t.now());
+  t.aw(0, 3, X << 6, write_class::Strong);
+  t.w(0, pattern(8));
+  t.wait(130);
+  t.sb().timeout_logged(kUnboundId, X, t.now());
+}
+
 std::vector<Case> legal_cases() {
   std::vector<Case> cases;
 
@@ -945,6 +955,47 @@ std::vector<Case> legal_cases() {
                      t.flush_all();
                    }});
 
+  cases.push_back({"unissued DirtyEvict times out, a snoop cancels it, the parked write fails", nullptr,
+                   [](Bench &t) {
+                     parked_on_timed_out_evict(t);
+                     t.snoop(h2d_req::SnpData, 31, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 31);
+                     t.data(31, X, pattern(7));
+                     t.b(0, 3, axi_resp::SLVERR);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"TIMEOUT of an evict of X while a miss of another line of its set is open", nullptr,
+                   [](Bench &t) {
+                     const uint64_t other = X ^ 0xF00;
+                     dirty_line(t, X, pattern(9));
+                     t.sb().set_timeout_tick(16, t.now());
+                     t.ar(2, 4, other << 6);
+                     t.wait(130);
+                     t.sb().timeout_logged(kUnboundId, X, t.now());
+                     t.req(d2h_req::RdAny, read_cqid(other, 5), other);
+                     t.go(read_cqid(other, 5), go_state::E);
+                     t.hdata(read_cqid(other, 5), t.host(other));
+                     t.r(2, 4, t.host(other));
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 32);
+                     t.data(32, X, pattern(9));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"issued ItoMWr times out, SLVERR, then its late answer", nullptr, [](Bench &t) {
+                     t.sb().set_timeout_tick(16, t.now());
+                     t.aw(0, 3, X << 6, write_class::Strong);
+                     t.w(0, pattern(10));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.wait(130);
+                     t.sb().timeout_logged(kW0, X, t.now());
+                     t.b(0, 3, axi_resp::SLVERR);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 33);
+                     t.data(33, X, pattern(10));
+                     t.flush_all();
+                   }});
+
   return cases;
 }
 
@@ -1371,6 +1422,55 @@ std::vector<Case> illegal_cases() {
                    [](Bench &t) {
                      t.req(d2h_req::CacheFlushed, kCqidCacheFlushed, 0);
                      t.read_miss(0, 1, Y, 2, go_state::I);
+                   }});
+
+  cases.push_back({"write parked on a timed-out unissued DirtyEvict completes OKAY after a snoop cancels it",
+                   "write parked on a timed-out write tracker answered OKAY", [](Bench &t) {
+                     parked_on_timed_out_evict(t);
+                     t.snoop(h2d_req::SnpInv, 31, X);
+                     t.rsp(d2h_rsp::RspIFwdM, 31);
+                     t.data(31, X, pattern(7));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 40);
+                     t.data(40, X, pattern(8));
+                     t.b(0, 3);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"SnpData after the TIMEOUT of an unissued DirtyEvict answered RspSFwdM",
+                   "answered from the cache", [](Bench &t) {
+                     parked_on_timed_out_evict(t);
+                     t.snoop(h2d_req::SnpData, 31, X);
+                     t.rsp(d2h_rsp::RspSFwdM, 31);
+                     t.data(31, X, pattern(7));
+                     t.b(0, 3, axi_resp::SLVERR);
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"TIMEOUT logged for an evict of a line that nothing can have evicted",
+                   "no operation, miss or flush can have made", [](Bench &t) {
+                     dirty_line(t, X, pattern(11));
+                     t.sb().set_timeout_tick(16, t.now());
+                     t.wait(130);
+                     t.sb().timeout_logged(kUnboundId, X, t.now());
+                     t.req(d2h_req::DirtyEvict, kW0, X);
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 32);
+                     t.data(32, X, pattern(11));
+                     t.flush_all();
+                   }});
+
+  cases.push_back({"issued ItoMWr times out and its write completes OKAY on the late answer",
+                   "OKAY after the TIMEOUT of its own tracker", [](Bench &t) {
+                     t.sb().set_timeout_tick(16, t.now());
+                     t.aw(0, 3, X << 6, write_class::Strong);
+                     t.w(0, pattern(10));
+                     t.req(d2h_req::ItoMWr, kW0, X);
+                     t.wait(130);
+                     t.sb().timeout_logged(kW0, X, t.now());
+                     t.hrsp(h2d_rsp::GO_WritePull, kW0, 33);
+                     t.data(33, X, pattern(10));
+                     t.b(0, 3);
+                     t.flush_all();
                    }});
 
   return cases;

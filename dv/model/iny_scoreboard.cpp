@@ -222,6 +222,7 @@ void ScoreboardCore::r(const AxiR &beat) {
     op->seen = true;
     op->resp = beat.resp;
     op->first = seen;
+    trace_op(*op, beat.cycle, beat.resp == axi_resp::OKAY);
     LineRecord &line = record(op->line);
     const bool current = burst.epoch == epoch_ && !timeouts_in(burst.accept, beat.cycle);
     if (op->filled && !op->ambiguous && current && !op->fill_poison) {
@@ -473,6 +474,7 @@ void ScoreboardCore::b(const AxiB &beat) {
          "B port " + std::to_string(beat.port) + " id " + std::to_string(beat.id) + " resp " +
              std::to_string(beat.resp));
     if (op->serial) values_.complete_write(op->serial, beat.cycle, !okay);
+    trace_op(*op, beat.cycle, okay);
     // A write tracker that timed out before its request went out still sends the request once it
     // has a CQID (interface, Timeouts), so its operation stays open for that request.
     const bool request_later = !okay && !op->matched && burst.epoch == epoch_ &&
@@ -663,6 +665,7 @@ void ScoreboardCore::collect(uint64_t cycle) {
   for (const auto &entry : pulls_) horizon = std::min(horizon, entry.second.issued);
   for (const auto &entry : snoops_) horizon = std::min(horizon, entry.second.accept);
   values_.collect(horizon);
+  collect_history(horizon);
 
   // marks older than any operation still in flight explain nothing
   for (auto &entry : lines_) {
@@ -684,6 +687,8 @@ void ScoreboardCore::final_check(const LineSource &host_line) {
     if (reported++ < kFinalReportLimit) error(end, line, reason, detail);
     else ++errors_;
   };
+
+  for (const TimeoutNote &note : timeouts_) judge_timeout(note);
 
   // nothing left in flight
   for (int p = 0; p < 4; ++p) {
@@ -795,6 +800,8 @@ void Scoreboard::set_timeout_tick(uint32_t tick, uint64_t cycle) {
 void Scoreboard::poison_line(uint64_t line, uint64_t cycle) { core_->poison_line(line, cycle); }
 
 void Scoreboard::cache_flushed_orphaned(uint64_t cycle) { core_->cache_flushed_orphaned(cycle); }
+void Scoreboard::timeout_logged(uint32_t id, uint64_t line, uint64_t cycle) { core_->timeout_logged(id, line, cycle); }
+void Scoreboard::flush_started(uint64_t cycle) { core_->flush_started(cycle); }
 
 void Scoreboard::final_check(LineSource host_line) { core_->final_check(host_line); }
 int Scoreboard::errors() const { return core_->errors(); }

@@ -237,6 +237,13 @@ class Scoreboard {
   // A timed-out CacheFlushed ends the flush, so requests may follow it before any GO-I.
   void cache_flushed_orphaned(uint64_t cycle);
 
+  // The error log took the TIMEOUT of the tracker of `line` in `cycle`. id is the CQID it logged, 4095 for a
+  // write tracker that held none. Operations parked on that tracker are judged at the final check.
+  void timeout_logged(uint32_t id, uint64_t line, uint64_t cycle);
+
+  // A whole-cache flush was started by a write of FLUSH_CTRL.START taking effect in this cycle.
+  void flush_started(uint64_t cycle);
+
   // End of test, after the drain and a whole-cache flush
   void final_check(LineSource host_line);
 

@@ -41,6 +41,7 @@ struct LineOp {
   bool matched = false;
   bool ambiguous = false;
   uint32_t cqid = 0;
+  uint64_t request = 0;  // D2H Req transfer of the request it matched
   bool link_done = false;
   bool link_error = false;
   bool released = false;  // weak: ExtCmp received or failed
@@ -147,6 +148,46 @@ struct Snoop {
   Tri poison_at_accept = Tri::No;
 };
 
+// LINE HISTORY
+// Kept while timeouts may happen, so that the operations and snoops of a line can be judged once the error log
+// shows that a tracker of the line timed out.
+struct OpTrace {
+  OpKind kind = OpKind::Read;
+  uint64_t ready = 0;    // all W data in, the AR for a read
+  uint64_t answer = 0;   // first R beat or B
+  bool okay = false;
+  bool matched = false;
+  uint32_t cqid = 0;
+  uint64_t request = 0;
+};
+
+struct SnoopTrace {
+  uint32_t opcode = 0;
+  uint64_t accept = 0;
+  uint64_t answer_cycle = 0;
+  uint32_t answer = 0;
+};
+
+struct LinkTrace {
+  uint64_t cycle = 0;
+  bool host = false;     // H2D Rsp, otherwise D2H Req
+  uint32_t request = 0;  // the D2H request opcode of the tracker
+  uint32_t cqid = 0;
+  bool last = false;     // H2D Rsp that retired the tracker
+};
+
+struct LineHistory {
+  std::vector<OpTrace> ops;
+  std::vector<SnoopTrace> snoops;
+  std::vector<LinkTrace> link;
+};
+
+struct TimeoutNote {
+  uint32_t id = 0;
+  uint64_t line = 0;
+  uint64_t logged = 0;
+};
+
 class ScoreboardCore {
  public:
   ScoreboardCore(const SbConfig &config, LineSource initial);
@@ -169,6 +210,8 @@ class ScoreboardCore {
   void set_settings(const Settings &settings, uint64_t cycle);
   void poison_line(uint64_t line, uint64_t cycle);
   void cache_flushed_orphaned(uint64_t cycle);
+  void timeout_logged(uint32_t id, uint64_t line, uint64_t cycle);
+  void flush_started(uint64_t cycle);
   const Settings &settings() const { return settings_.now(); }
   void final_check(const LineSource &host_line);
 
@@ -226,6 +269,13 @@ class ScoreboardCore {
   void host_write(uint64_t line, const Line &data, uint64_t mask);
   Line host_value(uint64_t line);
   void recovery(uint64_t cycle, bool forget_axi);
+
+  // TIMED-OUT TRACKERS
+  void trace_op(const LineOp &op, uint64_t answer, bool okay);
+  LineHistory *history(uint64_t line);
+  bool victim_possible(uint64_t line, uint64_t from, uint64_t to) const;
+  void judge_timeout(const TimeoutNote &note);
+  void collect_history(uint64_t horizon);
   void collect(uint64_t cycle);
   int weak_limit(uint64_t cycle) const;
 
@@ -267,6 +317,10 @@ class ScoreboardCore {
   std::unordered_map<uint64_t, Line> host_;
   bool flush_open_ = false;
   int weak_outstanding_ = 0;
+  std::unordered_map<uint64_t, LineHistory> history_;
+  std::vector<TimeoutNote> timeouts_;
+  std::vector<uint64_t> flush_starts_;  // FLUSH_CTRL.START writes
+  std::vector<uint64_t> flushed_;       // CacheFlushed transfers
   uint64_t last_collect_ = 0;
 };
 

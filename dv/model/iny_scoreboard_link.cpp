@@ -177,6 +177,7 @@ void ScoreboardCore::d2h_req(const D2hReq &message) {
     tracker.opcode = opcode;
     tracker.issued = cycle;
     flush_open_ = true;
+    flushed_.push_back(cycle);
     return;
   }
   if (flush_open_) error(cycle, line, name + " between CacheFlushed and its GO-I");
@@ -222,6 +223,7 @@ void ScoreboardCore::d2h_req(const D2hReq &message) {
       }
       found.front()->matched = true;
       found.front()->cqid = cqid;
+      found.front()->request = cycle;
       const auto &op = found.front();
       if (!op->burst && (op->kind == OpKind::Strong || op->kind == OpKind::Weak)) drop_op(op);
       if (found.size() > 1) {
@@ -244,6 +246,7 @@ void ScoreboardCore::d2h_req(const D2hReq &message) {
 
   line_event(line, event);
   rec.last_activity = cycle;
+  if (LineHistory *h = history(line)) h->link.push_back({cycle, false, opcode, cqid, false});
 
   Tracker &tracker = trackers_[cqid];
   tracker = Tracker{};
@@ -308,6 +311,7 @@ void ScoreboardCore::h2d_rsp(const H2dRsp &message) {
   HostEffect effect;
   line_event(tracker.line, event, &effect);
   tracker_effect(cqid, tracker, effect, &message, cycle);
+  if (LineHistory *h = history(tracker.line)) h->link.push_back({cycle, true, tracker.opcode, cqid, effect.retired});
 }
 
 void ScoreboardCore::h2d_data(const H2dData &message) {
@@ -561,6 +565,7 @@ void ScoreboardCore::resolve_snoop(uint32_t uqid, Snoop &snoop, uint32_t answer,
   snoop.answered = true;
   snoop.answer = answer;
   snoop.answer_cycle = cycle;
+  if (LineHistory *h = history(snoop.line)) h->snoops.push_back({snoop.opcode, snoop.accept, cycle, answer});
   wake_own_writes(snoop.line, cycle);
 }
 
@@ -711,6 +716,7 @@ void ScoreboardCore::rebind(const std::shared_ptr<LineOp> &assumed,
                             const std::shared_ptr<LineOp> &actual) {
   std::swap(assumed->matched, actual->matched);
   std::swap(assumed->cqid, actual->cqid);
+  std::swap(assumed->request, actual->request);
   std::swap(assumed->link_done, actual->link_done);
   std::swap(assumed->link_error, actual->link_error);
   std::swap(assumed->released, actual->released);

@@ -6,6 +6,7 @@ MODEL_SRC := $(MODEL_DIR)/iny_ref_model.cpp \
              $(MODEL_DIR)/iny_line_model.cpp \
              $(MODEL_DIR)/iny_scoreboard.cpp \
              $(MODEL_DIR)/iny_scoreboard_link.cpp \
+             $(MODEL_DIR)/iny_scoreboard_timeout.cpp \
              $(MODEL_DIR)/iny_log_model.cpp \
              $(MODEL_DIR)/iny_snoop_bound.cpp \
              $(MODEL_DIR)/iny_timeout_bound.cpp

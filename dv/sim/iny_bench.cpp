@@ -39,8 +39,10 @@ Bench::Bench(const SimOptions &opts, const CsrSettings &settings, int argc, char
     };
   }
 
-  // A TIMEOUT_TICK write counts from the cycle after its access phase.
+  // A TIMEOUT_TICK or FLUSH_CTRL write takes effect from the cycle after its access phase.
   apb.on_write = [this](uint32_t addr, uint32_t data, uint8_t strb, uint64_t c) {
+    if (addr == INY_REG_FLUSH_CTRL && (strb & 1) && (data & INY_FLUSH_CTRL_START_MASK))
+      scoreboard.flush_started(c + 1);
     if (addr != INY_REG_TIMEOUT_TICK) return;
     uint32_t value = host.ticks().value();
     for (int byte = 0; byte < 4; ++byte)
@@ -162,6 +164,9 @@ void Bench::step() {
   for (auto &engine : engines) engine->observe(c, reset_asserted_);
   host.observe(c, reset_asserted_);
   apb.observe(c, reset_asserted_);
+  const bool irq = !reset_asserted_ && dut.top().irq;
+  if (irq && !irq_high_) irq_rose_at = c;
+  irq_high_ = irq;
   dut.rise();
   if (dut.assertion_failed() && !fatal_) {
     errors().fail(c, "sva", "assertion failed in the block, run stopped");

@@ -61,6 +61,7 @@ class Bench {
   ApbDriver apb;
   std::vector<std::unique_ptr<AxiEngine>> engines;
   uint64_t last_recovery_seen = 0;  // last cycle STATUS.RECOVERY read as 1
+  uint64_t irq_rose_at = 0;         // last cycle irq was seen going high
   uint64_t recovery_start() const { return recovery_start_; }
   uint64_t ports_open_at() const { return ports_open_at_; }  // first cycle an AXI ready was high after it
   uint64_t active_at() const { return active_at_; }           // link activation the block must keep to
@@ -75,6 +76,7 @@ class Bench {
   void check_link_timing(uint64_t cycle);
 
   bool reset_asserted_ = true;
+  bool irq_high_ = false;
   bool link_up_ = false;
   bool fatal_ = false;
   uint64_t quiet_since_ = 0;
