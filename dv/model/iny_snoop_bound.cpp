@@ -79,9 +79,25 @@ uint64_t install_window(uint64_t older, bool timeouts_due) {
   return timeouts_due ? kInstallBaseTimeout + kInstallPerFillTimeout * older : kInstallBase + kInstallPerFill * older;
 }
 
-// A bank installs its fills oldest first by their last message, with r counting the older fills of the bank that
-// may still be waiting. When a timeout install of the bank falls due before the plain window closes, one can go
-// ahead of each of those fills and of the fill itself.
+// Only a fill whose last message transferred in an earlier cycle is ahead, as the specification states it.
+bool fill_ahead(uint64_t other, uint64_t last) { return other < last; }
+
+// When a timeout install of the bank falls due before the plain window closes, one can go ahead of each older fill
+// and of the fill itself.
+uint64_t InstallOrder::complete(uint32_t bank, uint64_t last, const DueTest &due, bool *widened) {
+  std::vector<std::pair<uint64_t, uint64_t>> &waiting = waiting_[bank & 3];
+  waiting.erase(std::remove_if(waiting.begin(), waiting.end(),
+                               [last](const std::pair<uint64_t, uint64_t> &fill) { return fill.second < last; }),
+                waiting.end());
+  uint64_t older = 0;
+  for (const auto &fill : waiting) older += fill_ahead(fill.first, last);
+  const bool timeouts = due(bank & 3, last, last + install_window(older, false));
+  const uint64_t latest = last + install_window(older, timeouts);
+  waiting.push_back({last, latest});
+  if (widened) *widened = timeouts;
+  return latest;
+}
+
 std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills, const std::vector<TimeoutDue> &dues,
                                       std::vector<bool> *widened) {
   std::vector<uint64_t> latest(fills.size(), 0);
@@ -91,16 +107,15 @@ std::vector<uint64_t> installs_latest(const std::vector<FillRecord> &fills, cons
     if (last_message(fills[f])) order.push_back(f);
   std::stable_sort(order.begin(), order.end(),
                    [&](size_t a, size_t b) { return last_message(fills[a]) < last_message(fills[b]); });
-  std::vector<std::vector<size_t>> waiting(4);
+  InstallOrder installs;
+  const InstallOrder::DueTest due = [&dues](uint32_t bank, uint64_t from, uint64_t to) {
+    return timeout_due_in(dues, bank, from, to);
+  };
   for (size_t f : order) {
-    const uint64_t end = last_message(fills[f]);
-    const uint32_t bank_index = static_cast<uint32_t>(bank_of(fills[f].line) & 3);
-    std::vector<size_t> &bank = waiting[bank_index];
-    bank.erase(std::remove_if(bank.begin(), bank.end(), [&](size_t g) { return latest[g] < end; }), bank.end());
-    const bool due = timeout_due_in(dues, bank_index, end, end + install_window(bank.size(), false));
-    latest[f] = end + install_window(bank.size(), due);
-    if (widened) (*widened)[f] = due;
-    bank.push_back(f);
+    bool wide = false;
+    latest[f] = installs.complete(static_cast<uint32_t>(bank_of(fills[f].line) & 3), last_message(fills[f]), due,
+                                  &wide);
+    if (widened) (*widened)[f] = wide;
   }
   return latest;
 }

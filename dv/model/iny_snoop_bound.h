@@ -1,7 +1,10 @@
 #ifndef INY_SNOOP_BOUND_H
 #define INY_SNOOP_BOUND_H
 
+#include <array>
 #include <cstdint>
+#include <functional>
+#include <utility>
 #include <vector>
 
 #include "iny_timeout_bound.h"
@@ -54,6 +57,20 @@ bool timeout_due_in(const std::vector<TimeoutDue> &dues, uint32_t bank, uint64_t
 
 // Latest install of a fill after its last message, with `older` fills of the bank ahead of it.
 uint64_t install_window(uint64_t older, bool timeouts_due);
+
+// Whether a fill whose last message transferred in `other` is ahead of one whose last message transferred in `last`.
+bool fill_ahead(uint64_t other, uint64_t last);
+
+// The complete fills of each bank, given in the order of their last message. Each gets the latest install the
+// window allows, and a fill counts as not yet installed until its own latest install.
+class InstallOrder {
+ public:
+  using DueTest = std::function<bool(uint32_t bank, uint64_t from, uint64_t to)>;
+  uint64_t complete(uint32_t bank, uint64_t last, const DueTest &due, bool *widened = nullptr);
+
+ private:
+  std::array<std::vector<std::pair<uint64_t, uint64_t>>, 4> waiting_;  // last message, latest install
+};
 
 // The later of a fill's GO and H2D Data, 0 until both have come.
 uint64_t last_message(const FillRecord &fill);

@@ -157,28 +157,27 @@ uint32_t HostModel::new_uqid() {
   }
 }
 
-// The line stays in P until its install, which the ports do not show. The fill counts as pending until the
-// latest install that the specification allows after the read's last H2D message.
-bool HostModel::line_fill_pending(uint64_t line_addr, uint64_t cycle) const {
+// The line stays in P until its install, which the ports do not show. A fill counts as pending for a snoop when
+// its GO transferred before the snoop's D2H Rsp was first valid, so that the lookup may have seen it, and its
+// latest install is not before the snoop's H2D Req.
+bool HostModel::fill_pending(uint64_t line_addr, uint64_t from, uint64_t to) const {
   auto it = lines_.find(line_addr);
   if (it == lines_.end()) return false;
-  if (it->second.install_due && cycle <= it->second.install_due) return true;
-  if (it->second.cqid < 0) return false;
-  const Request &r = requests_[it->second.cqid];
-  return r.read && !(r.go_done && (r.data_done || r.op == iny::d2h_req::RdOwnNoData));
+  for (int index : it->second.fills) {
+    const iny::FillRecord &fill = fill_log_[index];
+    const uint64_t latest = fill_latest_[index] ? fill_latest_[index] : iny::kNever;
+    if (fill.go && fill.go < to && latest >= from) return true;
+  }
+  return false;
 }
 
-// A bank installs its complete fills oldest first, each within 10 + 5 r cycles of its last message, r counting
-// the older fills of the bank that may still wait, or 15 + 10 r while timeout installs are due in the bank
-// (interface specification, snoop latency).
-void HostModel::fill_complete(uint64_t line_addr, uint64_t cycle) {
-  const uint32_t bank = iny::bank_of(line_addr) & 3;
-  std::vector<uint64_t> &due = installs_due_[bank];
-  due.erase(std::remove_if(due.begin(), due.end(), [&](uint64_t at) { return at < cycle; }), due.end());
-  const bool timeouts = timeout_due_now(bank, cycle, cycle + iny::install_window(due.size(), false));
-  const uint64_t latest = cycle + iny::install_window(due.size(), timeouts);
-  due.push_back(latest);
-  info(line_addr).install_due = latest;
+void HostModel::fill_complete(int index, uint64_t cycle) {
+  if (index < 0) return;
+  const uint32_t bank = iny::bank_of(fill_log_[index].line) & 3;
+  const iny::InstallOrder::DueTest due = [this](uint32_t b, uint64_t from, uint64_t to) {
+    return timeout_due_now(b, from, to);
+  };
+  fill_latest_[index] = installs_.complete(bank, cycle, due);
 }
 
 // TIMEOUT INSTALLS
@@ -387,6 +386,10 @@ void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint6
     fill.has_data = op != iny::d2h_req::RdOwnNoData;
     r.fill = static_cast<int>(fill_log_.size());
     fill_log_.push_back(fill);
+    fill_latest_.push_back(0);
+    std::vector<int> &fills = info(line_addr).fills;
+    if (fills.size() == kFillsKept) fills.erase(fills.begin());
+    fills.push_back(r.fill);
   }
   if (write_tracker) trips_[r.gen] = WriteTrip{cycle, 0, 0, 0};
   if (cycle >= window_start && cycle < window_end) {
@@ -898,6 +901,7 @@ void HostModel::on_d2h_rsp(uint32_t opcode, uint32_t uqid, uint64_t cycle) {
 
   ++stats.snoop_answers[std::min<uint32_t>(s.op, 2)][opcode];
   const uint32_t latency_cycles = static_cast<uint32_t>(rsp_first_valid_ - s.accept);
+  s.clear = !fill_pending(s.line, s.accept, rsp_first_valid_);
   if (s.measured) {
     stats.snoop_lat_all.push_back(latency_cycles);
     if (s.clear) {
@@ -1002,7 +1006,7 @@ void HostModel::on_h2d_rsp(const RspMsg &msg, uint64_t cycle) {
     }
     LineInfo &li = info(r.line);
     li.go_at = cycle;
-    if (r.data_done || r.op == iny::d2h_req::RdOwnNoData) fill_complete(r.line, cycle);
+    if (r.data_done || r.op == iny::d2h_req::RdOwnNoData) fill_complete(r.fill, cycle);
     switch (msg.go_state) {
       case iny::go_state::M:
       case iny::go_state::E:
@@ -1079,8 +1083,8 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       Request &r = requests_[msg.cqid];
       if (r.busy && r.gen == msg.gen) {
         r.data_done = true;
-        if (r.read && r.go_done) fill_complete(r.line, cycle);
         if (r.read && r.fill >= 0) fill_log_[r.fill].data = cycle;
+        if (r.read && r.go_done) fill_complete(r.fill, cycle);
       }
       message_done(msg.cqid, msg.gen, cycle);
     }
@@ -1096,7 +1100,6 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     Snoop &s = snoops_[msg.uqid];
     s.accepted = true;
     s.accept = cycle;
-    s.clear = !line_fill_pending(msg.line, cycle);
     s.record = snoop_log_.size();
     iny::SnoopRecord record;
     record.line = msg.line;
@@ -1107,9 +1110,8 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
     scoreboard_.h2d_req(rec);
     note(cycle, Link::H2dReq, msg.op, msg.uqid, msg.line);
-    INY_TRACE("%llu h2d_req op %u uqid %u line 0x%llx fill_pending %d\n",
-              static_cast<unsigned long long>(cycle), msg.op, msg.uqid,
-              static_cast<unsigned long long>(msg.line), !s.clear);
+    INY_TRACE("%llu h2d_req op %u uqid %u line 0x%llx\n", static_cast<unsigned long long>(cycle), msg.op, msg.uqid,
+              static_cast<unsigned long long>(msg.line));
   }
 
   // readies stay low until the link is active, and credits come within their bound

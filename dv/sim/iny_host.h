@@ -122,7 +122,7 @@ struct HostStats {
                                                                   // last H2D message and the pull data
   uint64_t window_fills = 0, window_data_fills = 0;     // read-class D2H Req, those with H2D Data
   uint64_t window_dirty_victims = 0;                    // DirtyEvict D2H Req
-  std::vector<uint32_t> snoop_lat_clear;    // no fill pending at accept
+  std::vector<uint32_t> snoop_lat_clear;    // no fill pending from accept to answer
   std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
   uint32_t snoop_lat_min = UINT32_MAX;      // no fill pending
 };
@@ -228,7 +228,7 @@ class HostModel {
     uint64_t line;
     uint64_t accept = 0;
     bool accepted = false;
-    bool clear = false;           // no fill pending at accept
+    bool clear = false;           // no fill pending from its accept to its answer
     size_t record = 0;            // entry in the snoop log
     bool measured = false;        // traffic snoop, not the end-of-test sweep
     bool rsp = false;
@@ -237,6 +237,7 @@ class HostModel {
     uint8_t early[kLineBytes];
     uint64_t early_be = 0;
   };
+  static constexpr size_t kFillsKept = 4;  // a snoop spans far fewer fills of its line
   struct LineInfo {
     Sf sf = SF_I;
     bool snooped_away = false;
@@ -244,7 +245,7 @@ class HostModel {
     uint32_t snoop = 0;
     uint32_t pull = 0;
     uint64_t go_at = 0;           // last GO accepted for a read of the line
-    uint64_t install_due = 0;     // latest install of the line's last complete fill
+    std::vector<int> fills;       // its latest read requests, by fill log entry
   };
   struct Timed {
     uint64_t at;
@@ -288,9 +289,9 @@ class HostModel {
   uint64_t latency(bool write);
   uint32_t new_uqid();
   LineInfo &info(uint64_t line) { return lines_[line]; }
-  bool line_fill_pending(uint64_t line, uint64_t cycle) const;
+  bool fill_pending(uint64_t line, uint64_t from, uint64_t to) const;
   bool timeout_due_now(uint32_t bank, uint64_t from, uint64_t to) const;
-  void fill_complete(uint64_t line, uint64_t cycle);
+  void fill_complete(int index, uint64_t cycle);
   void schedule(uint64_t at, uint32_t cqid, Event event);
   void run_event(const Timed &t, uint64_t cycle);
   bool answer_read(uint32_t cqid, uint64_t cycle);
@@ -359,7 +360,8 @@ class HostModel {
   // snoop latency and write round trips
   std::vector<iny::SnoopRecord> snoop_log_;
   std::vector<iny::FillRecord> fill_log_;
-  std::array<std::vector<uint64_t>, 4> installs_due_;  // per bank, latest installs of complete fills
+  std::vector<uint64_t> fill_latest_;  // latest install of each fill log entry, 0 until complete
+  iny::InstallOrder installs_;
   iny::TickHistory ticks_;
   std::map<std::pair<uint64_t, uint64_t>, int> open_ops_;   // line and accept of open line operations
   std::array<std::multiset<uint64_t>, 4> open_accepts_;     // per bank
