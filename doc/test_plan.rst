@@ -30,6 +30,17 @@ The directed tests under each heading below are in the harness file of that
 feature (``dv/sim/iny_dir_*.cpp``), and the steps they share are in
 ``dv/sim/iny_dir_common.cpp``.
 
+Snoop latency is reported for all snoops and for snoops with no fill
+pending. The ports do not show an install, so the harness gives each fill
+the latest install the specification allows (interface, Snoop latency): the
+fills of a bank are taken in the order of their last GO or H2D Data, and a
+fill counts as ahead of another only when its last message came in an
+earlier cycle and its own latest install is not yet past. A snoop has a
+fill pending when the GO of a fill of its line came before its D2H Rsp was
+first valid and that fill's latest install is not before its H2D Req. The
+same windows decide the class of each snoop for its bound
+(``dv/model/iny_snoop_bound``).
+
 Six of them (``link_down_fence_1``, ``ecc_count_once_1``,
 ``illegal_storm_1``, ``weak_cap_wake_1``, ``snoop_rsp_count_1`` and
 ``read_tracker_after_hold_1``) put an event on the edge of a resource
@@ -263,7 +274,9 @@ planned cycle.
 
 The scoreboard checks every message, every Bogus bit, every AXI answer and
 the host memory image. Each round also checks that every operation is
-answered, with SLVERR exactly where the specification fails it.
+answered, with SLVERR exactly where the specification fails it. A timeout
+round also passes the recorded TIMEOUT to the scoreboard, as described under
+`Requests held back at their timeout`_.
 
 .. list-table::
    :header-rows: 1
@@ -646,6 +659,54 @@ after is missing.
        The flush completes with OKAY at its GO-I, and the read returns OKAY
        within 600 cycles after one RdAny that follows the GO-I.
      - Where requests meet, Timeouts
+
+Requests held back at their timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write tracker that has not issued its request still times out, and once
+its TIMEOUT is logged every write parked on it fails, whatever a snoop does
+to the tracker afterwards. These tests run the timeout sweep of
+``tracker_window_timeout_evict_1`` (see `Windows around tracker events`_)
+with the request held back by D2H Req credits.
+
+Before each round the first-error record is re-armed and ``irq`` is enabled
+for TIMEOUT alone, so the rise of ``irq`` dates the event (two cycles after
+it reaches the log) and the record names its line and ID. The round passes
+both to the scoreboard. From them the scoreboard requires an SLVERR for the
+operation whose request the tracker holds and, for an evict or an unissued
+write tracker that no miss of another line of the set and no whole-cache
+flush can have made, for at least one weak, strong or flush write of the
+line that was open when the TIMEOUT was logged. The first snoop of the line
+after the TIMEOUT must get a tracker answer (RspIFwdM, RspIHitSE or
+RspIHitI) unless an earlier snoop or the tracker's last answer may have
+ended the tracker. A TIMEOUT counted but not recorded for the line fails the
+round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it checks
+     - specification
+   * - ``tracker_window_timeout_clean_evict_1``
+     - With ``CTRL.CLEAN_VICTIM`` at CleanEvict, the CleanEvict of a line in
+       E held back with a strong, weak or flush write of it parked. The
+       write fails and one TIMEOUT is logged, or, when the snoop cancels
+       the evict first (RspIHitSE), neither.
+     - Timeouts, Snoops
+   * - ``tracker_window_timeout_clean_nodata_1``
+     - The same with CleanEvictNoData.
+     - Timeouts, Snoops
+   * - ``tracker_window_timeout_wrinv_1``, ``tracker_window_timeout_itomwr_1``
+     - The WrInv of a partial and the ItoMWr of a full strong write of a
+       line in I held back, with a second strong write of the line parked
+       behind it. Both writes fail, one TIMEOUT is logged and the snoop is
+       answered RspIHitI.
+     - Timeouts, Where requests meet
+   * - ``tracker_window_timeout_weak_1``
+     - The same for the WOWrInv and WOWrInvF of weak writes.
+     - Timeouts, Where requests meet
 
 Maintenance and recovery
 ------------------------

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "iny_dir_common.h"
+#include "iny_dir_write_window.h"
 
 using namespace directed;
 using iny::ErrorLogModel;
@@ -1126,4 +1127,48 @@ bool body_write_timeout_bulk(Bench &b, Rng &rng) {
   }
   printf("%s: %d of 64 late pulls reached host memory\n", g_test, landed);
   return wrap_up(b, f);
+}
+
+// REQUESTS HELD BACK AT THEIR TIMEOUT
+// With TIMEOUT_TICK at 16 and no D2H Req credit, X's request waits until its tracker times out: the CleanEvict or
+// CleanEvictNoData that a strong, weak or flush write of X in E makes, or the WrInv, ItoMWr, WOWrInv or WOWrInvF of
+// a write of X in I with a second write of X parked behind it. A snoop of X or an AXI operation of X lands in every
+// cycle from 20 before to 8 after the SLVERR that shows the timeout. Once TIMEOUT is logged the writes parked on the
+// tracker must fail, whatever the snoop does after it. A snoop cancels an evict, and then neither TIMEOUT nor a
+// failure may follow, but no other write tracker.
+bool body_tracker_window_timeout_clean_evict(Bench &b, Rng &rng) {
+  namespace wc = iny::write_class;
+  const uint32_t evict = iny::d2h_req::CleanEvict;
+  return held_write_timeouts(b, rng, "tracker_window_timeout_clean_evict", 0x1CB,
+                             {{"CleanEvict not issued, strong write parked", evict, wc::Strong, false},
+                              {"CleanEvict not issued, weak write parked", evict, wc::Weak, false},
+                              {"CleanEvict not issued, flush write parked", evict, wc::Flush, false}});
+}
+
+bool body_tracker_window_timeout_clean_nodata(Bench &b, Rng &rng) {
+  namespace wc = iny::write_class;
+  const uint32_t evict = iny::d2h_req::CleanEvictNoData;
+  return held_write_timeouts(b, rng, "tracker_window_timeout_clean_nodata", 0x1CC,
+                             {{"CleanEvictNoData not issued, strong write parked", evict, wc::Strong, false},
+                              {"CleanEvictNoData not issued, weak write parked", evict, wc::Weak, false},
+                              {"CleanEvictNoData not issued, flush write parked", evict, wc::Flush, false}});
+}
+
+bool body_tracker_window_timeout_wrinv(Bench &b, Rng &rng) {
+  return held_write_timeouts(b, rng, "tracker_window_timeout_wrinv", 0x1CD,
+                             {{"WrInv not issued, second write parked", iny::d2h_req::WrInv,
+                               iny::write_class::Strong, true}});
+}
+
+bool body_tracker_window_timeout_itomwr(Bench &b, Rng &rng) {
+  return held_write_timeouts(b, rng, "tracker_window_timeout_itomwr", 0x1CE,
+                             {{"ItoMWr not issued, second write parked", iny::d2h_req::ItoMWr,
+                               iny::write_class::Strong, true}});
+}
+
+bool body_tracker_window_timeout_weak(Bench &b, Rng &rng) {
+  namespace wc = iny::write_class;
+  return held_write_timeouts(b, rng, "tracker_window_timeout_weak", 0x1CF,
+                             {{"WOWrInv not issued, second write parked", iny::d2h_req::WOWrInv, wc::Weak, true},
+                              {"WOWrInvF not issued, second write parked", iny::d2h_req::WOWrInvF, wc::Weak, true}});
 }

@@ -9,5 +9,10 @@ bool body_rd_timeout_fills(Bench &b, Rng &rng);
 bool body_err_first_tie(Bench &b, Rng &rng);
 bool body_wr_timeout_tie(Bench &b, Rng &rng);
 bool body_write_timeout_bulk(Bench &b, Rng &rng);
+bool body_tracker_window_timeout_clean_evict(Bench &b, Rng &rng);
+bool body_tracker_window_timeout_clean_nodata(Bench &b, Rng &rng);
+bool body_tracker_window_timeout_wrinv(Bench &b, Rng &rng);
+bool body_tracker_window_timeout_itomwr(Bench &b, Rng &rng);
+bool body_tracker_window_timeout_weak(Bench &b, Rng &rng);
 
 #endif

@@ -918,6 +918,7 @@ struct HeldCase {
   bool issued;        // the request goes out, otherwise D2H Req credits hold it back
   bool pulled;        // link-down only: the first answer arrives 0 to 4 cycles ahead of it
   uint32_t cls;       // the class of the write that parks on an evict
+  bool second = false;  // a second write of X parks on the tracker of the first
 };
 
 const HeldCase kTimeoutCases[] = {
@@ -955,6 +956,40 @@ const Op *trigger_op(const Sweep &w, const Round &r) {
 
 uint32_t timeout_count(Bench &b) { return csr_read(b, INY_REG_ERR_COUNT(INY_ERR_TIMEOUT)); }
 
+// THE TIMEOUT AT THE LOG
+// The first error is re-armed and irq raised by TIMEOUT alone, so that the rise of irq dates the event. The bit
+// sets on the edge after the event reaches the log, and irq follows it a cycle later.
+constexpr uint64_t kIrqLag = 2;
+
+uint64_t arm_timeout_record(Bench &b) {
+  csr_write(b, INY_REG_IRQ_ENABLE, 1u << INY_ERR_TIMEOUT);
+  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
+  csr_write(b, INY_REG_IRQ_STATUS, 1u << INY_ERR_TIMEOUT);
+  b.run(kIrqLag + 1);
+  return b.cycle();
+}
+
+// Hands the recorded TIMEOUT to the scoreboard, which judges the operations parked on that tracker and the snoop
+// that met it. A TIMEOUT counted but not recorded, or recorded for another line, fails the round.
+void pass_timeout_record(Bench &b, int round, uint64_t x, uint64_t armed, uint32_t logged) {
+  const uint32_t first = csr_read(b, INY_REG_ERR_FIRST_CLASS);
+  const uint64_t addr = csr_read(b, INY_REG_ERR_FIRST_ADDR_LO) |
+                        static_cast<uint64_t>(csr_read(b, INY_REG_ERR_FIRST_ADDR_HI)) << 32;
+  const bool recorded = (first & INY_ERR_FIRST_VALID_MASK) &&
+                        (first & INY_ERR_FIRST_CLASS_MASK) >> INY_ERR_FIRST_CLASS_SHIFT == INY_ERR_TIMEOUT;
+  const uint32_t id = (first & INY_ERR_FIRST_ID_MASK) >> INY_ERR_FIRST_ID_SHIFT;
+  if (!logged) {
+    if (recorded) FAIL(b, "round %d: TIMEOUT recorded with no TIMEOUT counted", round);
+    return;
+  }
+  if (!recorded || b.irq_rose_at <= armed || (addr >> 6) != x) {
+    FAIL(b, "round %d: TIMEOUT counted for line 0x%llx, recorded %d for line 0x%llx, irq rose at %llu", round, ull(x),
+         recorded, ull(addr >> 6), ull(b.irq_rose_at));
+    return;
+  }
+  b.scoreboard.timeout_logged(id, x, b.irq_rose_at - kIrqLag);
+}
+
 // X's request is never answered until its tracker has timed out. The timeout shows as the SLVERR of the
 // operation that made the request, or of the write parked on an evict.
 bool timeout_round(Bench &b, Sweep &w, Rng &rng, const HeldCase &c, int phase, const Stim &s, Reach *reach) {
@@ -971,8 +1006,10 @@ bool timeout_round(Bench &b, Sweep &w, Rng &rng, const HeldCase &c, int phase, c
   else
     h.knobs.hold_writes = true;
   if (!c.issued && !starve_credits(b, w, rng, false)) return false;
+  const uint64_t armed = arm_timeout_record(b);
 
-  // The operation goes in on one phase of the tick, so its timeout comes the same number of cycles later.
+  // The operation goes in on one phase of the tick, so its timeout comes the same number of cycles later. A second
+  // write of X follows once the first has its tracker.
   while (b.cycle() % kTick != static_cast<uint64_t>(phase) && !b.fatal()) b.step();
   Plan plan;
   const uint64_t push = b.cycle() + kTick;
@@ -980,6 +1017,11 @@ bool timeout_round(Bench &b, Sweep &w, Rng &rng, const HeldCase &c, int phase, c
   const uint64_t planned = push + static_cast<uint64_t>(w.lat(key, 8 * kTick));
   const AxiBurst trigger = held_trigger(rng, c, r.x);
   plan.at(push, [&b, &r, trigger] { b.engines[r.port]->push(trigger); });
+  const int second_port = (r.port + 1) % kPorts == r.axi_port ? (r.port + 3) % kPorts : (r.port + 1) % kPorts;
+  if (c.second) {
+    const AxiBurst again = trigger_burst(rng, c.kind, r.x, 2);
+    plan.at(push + kSettle, [&b, second_port, again] { b.engines[second_port]->push(again); });
+  }
   if (!place(b, w, plan, r, s, planned, rng) || !plan.run(b)) return false;
   b.run_until([&] { return (trigger_op(w, r) && trigger_op(w, r)->answered) || b.cycle() > planned + kLate; },
               planned + kLate + 100 - b.cycle(), "the timeout of X");
@@ -996,20 +1038,29 @@ bool timeout_round(Bench &b, Sweep &w, Rng &rng, const HeldCase &c, int phase, c
   if (!settle(b, "the late answer of X")) return false;
   calibrate_axi(w, r);
   const uint32_t logged = timeout_count(b) - before;
+  pass_timeout_record(b, r.index, r.x, armed, logged);
 
-  // An issued request always times out, and so does every operation of X in the round. A request held by
-  // credits may be cancelled by the snoop first, and then nothing times out.
+  // An issued request always times out, and so does every operation of X in the round. An evict held by
+  // credits may be cancelled by the snoop first, and then nothing times out. Once TIMEOUT is logged, the writes
+  // parked on the tracker fail whatever the snoop did after it.
   op = trigger_op(w, r);
   const bool failed = op && op->answered && op->resp != iny::axi_resp::OKAY;
-  if (c.issued && (!failed || logged != 1))
+  const bool cancellable = !c.issued && is_evict_kind(c.kind);
+  if (!cancellable && (!failed || logged != 1))
     FAIL(b, "round %d: %s of line 0x%llx: operation %s, %u TIMEOUT logged, expected SLVERR and 1", r.index, c.name,
          ull(r.x), failed ? "SLVERR" : "OKAY", logged);
-  if (!c.issued && logged != (failed ? 1u : 0u))
+  if (cancellable && logged != (failed ? 1u : 0u))
     FAIL(b, "round %d: %s of line 0x%llx: operation %s with %u TIMEOUT logged", r.index, c.name, ull(r.x),
          failed ? "SLVERR" : "OKAY", logged);
+  const Op *second = nullptr;
+  for (size_t i = r.ops_from; c.second && i < w.probe.ops.size(); ++i)
+    if (w.probe.ops[i].port == second_port && w.probe.ops[i].line == r.x) second = &w.probe.ops[i];
+  if (c.second && !second) FAIL(b, "round %d: the second write of line 0x%llx was never accepted", r.index, ull(r.x));
   auto on_x = [&](const Op &o) { return o.line == r.x; };
-  auto issued_x = [&](const Op &o) { return c.issued && o.line == r.x; };
-  expect_answers(b, w, r, on_x, issued_x);
+  auto parked_x = [&](const Op &o) {
+    return c.issued ? o.line == r.x : logged && (&o == op || &o == second);
+  };
+  expect_answers(b, w, r, on_x, parked_x);
   if (!reach) return !b.fatal();
   reach->unseen += !seen;
   tally(b, w, r, s, event, *reach, planned);
@@ -1239,12 +1290,11 @@ bool answer_sweep(Bench &b, Rng &rng, const char *name, uint64_t group, const st
   return finish(b, w);
 }
 
-bool timeout_sweep(Bench &b, Rng &rng, const char *name, uint64_t group, size_t first, size_t last) {
+bool timeout_sweep(Bench &b, Rng &rng, const char *name, uint64_t group, const std::vector<HeldCase> &cases) {
   Sweep w;
   if (!begin(b, w, name, group)) return false;
   set_tick(b, kTick);
-  for (size_t i = first; i <= last; ++i) {
-    const HeldCase &c = kTimeoutCases[i];
+  for (const HeldCase &c : cases) {
     Reach &reach = w.window(std::string(c.name) + " timeout, at the SLVERR", kTimeoutLow);
     std::vector<int> phases;
     if (!timeout_phases(b, w, rng, c, &phases)) return false;
@@ -1254,8 +1304,14 @@ bool timeout_sweep(Bench &b, Rng &rng, const char *name, uint64_t group, size_t 
   }
   set_tick(b, 0);
   csr_write(b, INY_REG_ERR_COUNT(INY_ERR_TIMEOUT), 0);
+  csr_write(b, INY_REG_ERR_FIRST_CLASS, INY_ERR_FIRST_VALID_MASK);
   csr_write(b, INY_REG_IRQ_STATUS, 1u << INY_ERR_TIMEOUT);
+  csr_write(b, INY_REG_IRQ_ENABLE, 0);
   return finish(b, w);
+}
+
+std::vector<HeldCase> timeout_cases(size_t first, size_t last) {
+  return std::vector<HeldCase>(kTimeoutCases + first, kTimeoutCases + last + 1);
 }
 
 }  // namespace
@@ -1323,11 +1379,21 @@ bool body_tracker_window_own(Bench &b, Rng &rng) {
 // round must fail and exactly one TIMEOUT is logged, unless the snoop cancelled an evict that had not gone out, and
 // then either the write parked on it fails and one TIMEOUT is logged, or neither.
 bool body_tracker_window_timeout_evict(Bench &b, Rng &rng) {
-  return timeout_sweep(b, rng, "tracker_window_timeout_evict", 0x1C7, 0, 4);
+  return timeout_sweep(b, rng, "tracker_window_timeout_evict", 0x1C7, timeout_cases(0, 4));
 }
 
 bool body_tracker_window_timeout(Bench &b, Rng &rng) {
-  return timeout_sweep(b, rng, "tracker_window_timeout", 0x1CA, 5, 9);
+  return timeout_sweep(b, rng, "tracker_window_timeout", 0x1CA, timeout_cases(5, 9));
+}
+
+bool held_write_timeouts(Bench &b, Rng &rng, const char *name, uint64_t group, const std::vector<HeldWrite> &writes) {
+  std::vector<HeldCase> cases;
+  for (const HeldWrite &held : writes) {
+    int kind = kDirtyEvict;
+    while (kind < kClflush && kind_opcode(kind) != held.opcode) ++kind;
+    cases.push_back({held.name, kind, false, false, false, held.cls, held.second});
+  }
+  return timeout_sweep(b, rng, name, group, cases);
 }
 
 // LINK-DOWN

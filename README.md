@@ -79,20 +79,21 @@ build, `INY_CACHE_256K` for the 256 KiB layout build with full tracker counts, `
 Simulation figures come from `make test` on the full build, by test name in `dv/tests/list.txt`. A MISS is a
 measured figure and does not fail the run. Snoop latencies are given as the maximum over snoops with no fill pending
 and the 99.9th percentile of all snoops; every snoop is also checked against the bound of its class in the
-specification, and a snoop over it fails the test.
+specification, and a snoop over it fails the test. A snoop has a fill pending when a GO of its line came before its
+D2H Rsp and that fill's install window was still open at its H2D Req (test plan, Top-level tests).
 
 | measure | make target, test | result | target |
 | --- | --- | --- | --- |
 | Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.32 GB/s, 93.1% | 92%, PASS |
 | Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 82.8% / 27.6% | 80%, PASS / MISS |
 | Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.3% / 54.4% | 80%, PASS / MISS |
-| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 15 cycles | 16 / 64, PASS |
+| Snoop latency under the mixed load | `make test`, `mixed_bw` | 11 / 15 cycles | 16 / 64, PASS |
 | Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 14 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `make test`, `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
 | Same, snoops aimed at pending fills | `make test`, `snoop_fill_1` | 10 / 52 cycles | 16 / 64, PASS |
 | Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 11 / 40 cycles | 16 / 64, PASS |
 | Same, four ports at full rate on the lines of one set | `make test`, `set_stream_1` | 10 / 15 cycles | 16 / 64, PASS |
-| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 9 (2 snoops with no fill pending) / 75 cycles | 16 / 64, PASS / MISS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 9 (3 snoops with no fill pending) / 75 cycles | 16 / 64, PASS / MISS |
 | Hit burst into one port | `make test`, `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
@@ -133,7 +134,7 @@ specification, and a snoop over it fails the test.
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
-| Snoop of an unissued evict at its timeout | `tracker_window_timeout_evict_1` fails. A DirtyEvict held back by D2H Req credits times out and logs TIMEOUT, a snoop 14 to 19 cycles ahead of the SLVERR its parked write would get cancels the evict, and the parked write then completes with OKAY. The specification fails every operation waiting on a tracker that times out, so either the write fails or no TIMEOUT is logged. |
+| Snoop of an unissued evict at its timeout | `tracker_window_timeout_evict_1`, `tracker_window_timeout_clean_evict_1` and `tracker_window_timeout_clean_nodata_1` fail. A DirtyEvict, CleanEvict or CleanEvictNoData held back by D2H Req credits times out and logs TIMEOUT, a snoop 14 to 19 cycles ahead of the SLVERR its parked write would get cancels the evict, and the parked write then completes with OKAY. The specification fails every operation waiting on a tracker that times out, so either the write fails or no TIMEOUT is logged. The scoreboard fails the OKAY too, from the TIMEOUT record these tests read back. |
 | Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The timeout answers of one tick go lowest bound CQID first, one at a time, alternating with retirements. |
 | Weak writes behind orphaned weak-write trackers | When every weak slot is held by an orphaned tracker whose host never answers, a weak write waits until a link-down or a raise of WEAK_WRITE_CAP (design review R26). The specification promises no timeout for an operation that holds no tracker. |
 | Scoreboard and link-downs | The scoreboard does not flag OKAY for an operation accepted before a link-down. `link_down_twice_1` checks it, and `tracker_window_link_1` for the operations that wait on an unanswered tracker. |
