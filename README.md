@@ -79,7 +79,8 @@ build, `INY_CACHE_256K` for the 256 KiB layout build with full tracker counts, `
 Simulation figures come from `make test` on the full build, by test name in `dv/tests/list.txt`. A MISS is a
 measured figure and does not fail the run. Snoop latencies are given as the maximum over snoops with no fill pending
 and the 99.9th percentile of all snoops; every snoop is also checked against the bound of its class in the
-specification, and a snoop over it fails the test.
+specification, and a snoop over it fails the test. A snoop has a fill pending when a GO of its line came before its
+D2H Rsp and that fill's install window was still open at its H2D Req (test plan, Top-level tests).
 
 | measure | make target, test | result | target |
 | --- | --- | --- | --- |
