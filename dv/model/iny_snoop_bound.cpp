@@ -79,8 +79,10 @@ uint64_t install_window(uint64_t older, bool timeouts_due) {
   return timeouts_due ? kInstallBaseTimeout + kInstallPerFillTimeout * older : kInstallBase + kInstallPerFill * older;
 }
 
-// Only a fill whose last message transferred in an earlier cycle is ahead, as the specification states it.
-bool fill_ahead(uint64_t other, uint64_t last) { return other < last; }
+// A fill whose last message transferred in an earlier cycle is ahead. Fills completed in the same cycle go by lane,
+// which these records do not keep, so every one of them already recorded counts as ahead. That can only widen the
+// window.
+bool fill_ahead(uint64_t other, uint64_t last) { return other <= last; }
 
 // When a timeout install of the bank falls due before the plain window closes, one can go ahead of each older fill
 // and of the fill itself.
