@@ -1470,6 +1470,8 @@ bool body_err_first_go_err(Bench &b, Rng &) {
   clear_log(b, f.log);
   h.stats.poison = h.stats.go_err = 0;
   return wrap_up(b, f);
+}
+
 // REQUESTS HELD BACK AT THEIR TIMEOUT
 // With TIMEOUT_TICK at 16 and no D2H Req credit, X's request waits until its tracker times out: the CleanEvict or
 // CleanEvictNoData that a strong, weak or flush write of X in E makes, or the WrInv, ItoMWr, WOWrInv or WOWrInvF of
