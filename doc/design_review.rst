@@ -824,3 +824,94 @@ and the read-tracker tick in ``rt_tick_orphan_window_1``.
      - The select is in the bank, whose ports carry the flag vectors, so the unit synthesis times it. The full build
        is timed by ``make synth``.
      - unit synthesis of ``iny_tag_bank``; ``make synth`` not rerun after the change
+
+Oldest-first installs and operations failed on an orphaned tracker
+------------------------------------------------------------------
+
+Two changes were reviewed together. Each read-tracker bank now installs its complete fills in the order in which
+they became complete, where it used to pick one round robin, so snoops parked on an early fill no longer wait behind
+later ones. And once a tracker is orphaned, every AXI operation waiting on it ends with SLVERR, whatever a later
+snoop or a late answer does to the tracker. Before, a snoop could cancel an orphaned evict between the wake of a
+parked write and its replay, and the write then completed with OKAY although TIMEOUT was logged
+(``tracker_window_timeout_evict_1``). One reviewer read the requirements, the specification and the plan of both
+changes and worked cases through them (rows L1 to L10). The tests of the rows were written from the specification
+by a verifier who did not read the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - The plan ordered fills by the cycle their last message was applied, while the specification and the harness see
+       transfers. A GO applied two cycles after its transfer and H2D Data applied later than that can swap two fills,
+       so a snoop scored as having no fill pending parks on the fill that was passed.
+     - medium
+     - Both messages reach a read tracker a fixed two cycles after they transfer, so the order of completion is the
+       order of transfer. Fills completed in the same cycle go by the completing message: H2D Rsp lane 0, lane 1,
+       then H2D Data. The specification states both.
+     - ``go_snoop_order_1``
+   * - L2
+     - An orphaned tracker whose late GO and data arrive while its timeout install is still in the bank's batch
+       would take the head of the order and hold every later fill behind the batch, or install before the timeout
+       install that answers its operation.
+     - medium
+     - Such a fill joins the order in the cycle S0 takes its timeout install, and its window runs from that cycle.
+     - ``rd_timeout_late_fill_1``
+   * - L3
+     - GO and H2D Data of one tracker applied in the same cycle: an insert per lane sees neither as the last message
+       and never inserts the tracker, or inserts it twice.
+     - high
+     - A tracker is inserted once, from the cycle in which it turns complete, ordered by the lowest completing lane.
+       An assertion checks that each tracker is in the order at most once.
+     - ``fill_same_cycle_1``, the order-FIFO assertions of ``iny_mshr_chk``
+   * - L4
+     - A message applied after the link-down abort has cleared the order inserts a stale entry, which installs the
+       tracker's next use before its own GO and data.
+     - high
+     - Nothing is inserted while the abort runs, and the order is cleared when it ends.
+     - ``link_down_fill_order_1``
+   * - L5
+     - A mark inherited from the operation ahead fails a fresh operation of the line that arrived after the snoop had
+       cancelled the orphaned evict, which saw no orphaned tracker.
+     - medium
+     - Every AXI operation waiting on the tracker, and every one of the line behind them, is marked in the cycle of
+       the orphaning. An operation that parks later is marked only if its own S3 saw the tracker orphaned.
+     - ``tracker_window_timeout_mark_1``, ``tracker_window_timeout_evict_1``, assertion ``a_line_marked``
+   * - L6
+     - A marked write still needed a write entry or weak slot in S0 before its S3 could fail it. With every tracker
+       busy it waited until a link-down, and the reads and the ordered descriptor behind it with it.
+     - high
+     - A marked operation claims nothing and asks for no entry or slot.
+     - ``write_host_dead_1``, assertion ``a_marked_wants_nothing``
+   * - L7
+     - If a parked snoop counted as an operation ahead in the line chain, a read behind it would never see the
+       orphaning of the read tracker the snoop waits on.
+     - high
+     - Already so in the design: the replay-buffer line lookup matches AXI entries only. An assertion now checks that
+       no AXI entry waits on a snoop entry.
+     - ``rd_timeout_snoop_parked_1``, assertion ``a_chain_on_axi_op``
+   * - L8
+     - With installs in order, the GO_ERR or POISON_RECEIVED of a fill is logged as late as its install window, so
+       errors of different banks more than 32 cycles apart can be recorded out of order.
+     - medium
+     - The specification states that these events are logged with the install and names them as exceptions to the
+       32-cycle rule, and the install window grows by the error-slot wait.
+     - ``err_first_go_err_1``
+   * - L9
+     - The plan keyed the rule on the TIMEOUT log, which for a read tracker comes up to several hundred cycles after
+       the tick that orphans it.
+     - low
+     - The specification keys the rule on the orphaning: the eighth tick for read and CLFlush trackers, the timeout
+       answer for write trackers.
+     - ``rd_timeout_bank_1``
+   * - L10
+     - A snoop-cancelled orphan retires, but ORPHAN_COUNT was specified to drop only on the late message or at
+       recovery.
+     - low
+     - The specification adds the cancel, which the design already did.
+     - ``orphan_count_1``
