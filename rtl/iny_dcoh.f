@@ -48,6 +48,8 @@ rtl/core/iny_maint_flush.sv
 rtl/core/iny_mshr.sv
 rtl/core/iny_mshr_bank.sv
 rtl/core/iny_mshr_pick.sv
+rtl/core/iny_mshr_req.sv
+rtl/core/iny_mshr_fill.sv
 rtl/core/iny_ord.sv
 rtl/core/iny_secded_dec.sv
 rtl/core/iny_secded_enc.sv

@@ -5,18 +5,18 @@ module iny_multi_push_fifo_chk #(
     parameter int unsigned Pushes = 2,
     parameter int unsigned CountW = 3
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic              [Pushes-1:0] push,
-    input logic              [ Width-1:0] push_data[Pushes],
-    input logic                           pop,
-    input logic              [ Width-1:0] head,
-    input logic                           not_empty,
-    input logic              [CountW-1:0] count
+    input logic              clk,
+    input logic              rst_n,
+    input logic [Pushes-1:0] push,
+    input logic [ Width-1:0] push_data[Pushes],
+    input logic              pop,
+    input logic [ Width-1:0] head,
+    input logic              not_empty,
+    input logic [CountW-1:0] count
 );
 
   // REFERENCE QUEUE
-  logic [Width-1:0] model[$];
+  logic [Width-1:0] model        [$];
   logic [Width-1:0] popped;
   logic             popped_valid;
 

@@ -1,4 +1,4 @@
-// Read trackers of one bank with their line CAM, request queue, fill buffer and install stage.
+// Read trackers of one bank with their flags, line CAM, free list and install stage.
 module iny_mshr_bank
   import iny_pkg::*;
 #(
@@ -66,7 +66,6 @@ module iny_mshr_bank
 );
 
   localparam int unsigned NumTrk = RdTrkPerBank;
-  localparam int unsigned NumFillCopies = 2;
   localparam int unsigned AgeW = 3;
   localparam int unsigned AgeLimit = 7;  // the next tick is the eighth and times the tracker out
 
@@ -85,11 +84,6 @@ module iny_mshr_bank
     burst_t     burst;
     logic       no_allocate;
   } trk_fields_t;
-
-  typedef struct packed {
-    d2h_req_op_e opcode;
-    rd_trk_t     idx;
-  } req_entry_t;
 
   function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
     rd_trk_t idx;
@@ -311,26 +305,26 @@ module iny_mshr_bank
   assign free_valid = free_not_empty && !init_active;
   assign alloc_idx  = free_idx;
 
-  // FILL ENTRY HOLD
-  // A tracker retires at its install's S3, a few cycles before the data bank reads its fill
-  // entry, and may be allocated again at once. Its new request waits until that read, so no H2D
-  // Data for the new use can overwrite a line still to be installed. An install that reaches S3
-  // after link-down reads nothing.
-  logic [NumTrk-1:0] fill_owed_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_owed_q <= '0;
-    end else begin
-      for (int i = 0; i < NumTrk; i++) begin
-        if (retire_valid && (retire_idx == rd_trk_t'(i))) begin
-          fill_owed_q[i] <= reads_fill_q[i] && !abort;
-        end else if (fill_rd_valid && (fill_rd_idx == rd_trk_t'(i))) begin
-          fill_owed_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
+  // D2H REQUESTS
+  iny_mshr_req #(
+      .Bank(Bank)
+  ) u_req (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .alloc_valid  (alloc_valid),
+      .alloc_idx    (free_idx),
+      .alloc_opcode (alloc.opcode),
+      .alloc_line   (alloc.line),
+      .retire_valid (retire_valid),
+      .retire_idx   (retire_idx),
+      .reads_fill   (reads_fill_q),
+      .fill_rd_valid(fill_rd_valid),
+      .fill_rd_idx  (fill_rd_idx),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req)
+  );
 
   // SAME-LINE CAM
   logic [NumTrk-1:0] line_hit;
@@ -384,108 +378,6 @@ module iny_mshr_bank
       .wr_data(alloc_fields),
       .wr_mask('1)
   );
-
-  // D2H REQUEST QUEUE
-  // An allocation goes straight to the output register when the queue is empty and the register
-  // is free or drains this cycle, so allocation order is kept. Requests not yet sent at link-down
-  // are discarded with their trackers.
-  logic                              req_rst_n;
-  req_entry_t                        req_push_entry;
-  req_entry_t                        req_head;
-  logic                              req_not_empty;
-  logic                              req_push;
-  logic                              req_bypass;
-  logic                              req_load;
-  logic                              req_queue_full;
-  logic       [$clog2(NumTrk+1)-1:0] req_count;
-
-  iny_fifo #(
-      .Depth(NumTrk),
-      .Width($bits(req_entry_t))
-  ) u_req_queue (
-      .clk      (clk),
-      .rst_n    (req_rst_n),
-      .push     (req_push),
-      .push_data(req_push_entry),
-      .pop      (req_load),
-      .head     (req_head),
-      .not_empty(req_not_empty),
-      .full     (req_queue_full),
-      .count    (req_count)
-  );
-
-  assign req_rst_n = rst_n && !abort;
-  assign req_push_entry = '{opcode: alloc.opcode, idx: free_idx};
-  assign req_load = req_not_empty && !fill_owed_q[req_head.idx] && (!req_valid || req_ready);
-  assign req_bypass = alloc_valid && !req_not_empty && !fill_owed_q[free_idx] && (!req_valid || req_ready);
-  assign req_push = alloc_valid && !req_bypass;
-
-  always_ff @(posedge clk) begin
-    if (!req_rst_n) begin
-      req_valid <= 1'b0;
-    end else if (req_load || req_bypass) begin
-      req_valid <= 1'b1;
-    end else if (req_ready) begin
-      req_valid <= 1'b0;
-    end
-  end
-
-  // REQUEST LINE
-  // The line of a queued request is read from a register file copy of the CAM line, which avoids a
-  // 64-way line multiplexer. The read data is valid the cycle after the load and is then held, so
-  // the request stays stable while it waits.
-  line_addr_t req_rf_line;
-  line_addr_t req_line_hold;
-  logic       req_line_fresh;
-
-  iny_rf_1r1w #(
-      .Depth(NumTrk),
-      .Width(LineAddrW)
-  ) u_req_line (
-      .clk    (clk),
-      .rd_en  (req_load),
-      .rd_addr(req_head.idx),
-      .rd_data(req_rf_line),
-      .wr_en  (alloc_valid),
-      .wr_addr(free_idx),
-      .wr_data(alloc.line),
-      .wr_mask('1)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_line_fresh <= 1'b0;
-    end else begin
-      req_line_fresh <= req_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_bypass) begin
-      req_line_hold <= alloc.line;
-    end else if (req_line_fresh) begin
-      req_line_hold <= req_rf_line;
-    end
-  end
-
-  d2h_req_op_e req_opcode;
-  cqid_t       req_cqid;
-
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      req_opcode <= req_head.opcode;
-      req_cqid   <= rd_cqid(bank_t'(Bank), req_head.idx);
-    end else if (req_bypass) begin
-      req_opcode <= alloc.opcode;
-      req_cqid   <= rd_cqid(bank_t'(Bank), free_idx);
-    end
-  end
-
-  assign req = '{
-          opcode: req_opcode,
-          cqid: req_cqid,
-          line: req_line_fresh ? req_rf_line : req_line_hold
-      };
 
   // INSTALL PICK
   // A fill may be picked in the cycle its last GO or data is applied. The pick reads the register
@@ -645,63 +537,15 @@ module iny_mshr_bank
   assign err = '{err_class: err_class, tag: err_cqid, line: err_line};
 
   // FILL BUFFER
-  // Two one-port copies with a location bit per entry give one read and one write per cycle. The
-  // write goes to the copy that the read does not use, and the location bit follows it. The copy
-  // to read is looked up with the read request and registered, so the array select only waits on
-  // registers and the H2D Data valid. A data write in the request cycle moves the location bit, so
-  // it is forwarded.
-  logic                    fill_read_q;
-  rd_trk_t                 fill_read_idx_q;
-  logic                    fill_read_copy;
-  logic                    fill_read_copy_q;
-  logic                    fill_lookup_copy;
-  logic                    fill_write_copy;
-  logic       [NumTrk-1:0] fill_location_q;
-  line_data_t              fill_copy_rdata  [NumFillCopies];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_read_q     <= 1'b0;
-      fill_location_q <= '0;
-    end else begin
-      fill_read_q <= fill_rd_valid;
-      if (data_valid) fill_location_q[data_idx] <= fill_write_copy;
-    end
-  end
-
-  assign fill_lookup_copy = (data_valid && (data_idx == fill_rd_idx)) ? fill_write_copy :
-      fill_location_q[fill_rd_idx];
-
-  always_ff @(posedge clk) begin
-    if (fill_rd_valid) begin
-      fill_read_idx_q <= fill_rd_idx;
-      fill_read_copy  <= fill_lookup_copy;
-    end
-    if (fill_read_q) fill_read_copy_q <= fill_read_copy;
-  end
-
-  assign fill_write_copy = fill_read_q ? !fill_read_copy : 1'b0;
-
-  for (genvar copy = 0; copy < NumFillCopies; copy++) begin : g_fill_copy
-    logic read_here;
-    logic write_here;
-
-    assign read_here  = fill_read_q && (fill_read_copy == 1'(copy));
-    assign write_here = data_valid && (fill_write_copy == 1'(copy));
-
-    iny_sram_1p #(
-        .Depth(NumTrk),
-        .Width(LineBits)
-    ) u_fill (
-        .clk  (clk),
-        .ce   (read_here || write_here),
-        .we   (write_here),
-        .addr (write_here ? data_idx : fill_read_idx_q),
-        .wdata(data),
-        .rdata(fill_copy_rdata[copy])
-    );
-  end
-
-  assign fill_rd_data = fill_copy_rdata[fill_read_copy_q];
+  iny_mshr_fill u_fill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .data_valid   (data_valid),
+      .data_idx     (data_idx),
+      .data         (data),
+      .fill_rd_valid(fill_rd_valid),
+      .fill_rd_idx  (fill_rd_idx),
+      .fill_rd_data (fill_rd_data)
+  );
 
 endmodule

@@ -16,7 +16,7 @@ module iny_mshr_pick
 
     // GO and H2D Data applied in this cycle
     input logic    [1:0] rsp_valid,
-    input rd_trk_t       rsp_idx  [2],
+    input rd_trk_t       rsp_idx   [2],
     input logic          data_valid,
     input rd_trk_t       data_idx,
 
@@ -56,7 +56,7 @@ module iny_mshr_pick
   // lane. A tracker with a timeout install due or in flight stays out until S0 takes that install.
   logic    [NumLanes-1:0] complete;
   logic    [NumLanes-1:0] order_push;
-  rd_trk_t                complete_idx[NumLanes];
+  rd_trk_t                complete_idx  [NumLanes];
   logic                   read_complete;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_go_lane
@@ -81,10 +81,10 @@ module iny_mshr_pick
   // FILL ORDER
   // Every tracker is in the order at most once per use, so one slot per tracker is enough. The
   // order is held clear for the whole link-down, so nothing applied around it survives.
-  logic                          order_rst_n;
-  logic                          order_pop;
-  logic                          order_stored;
-  rd_trk_t                       order_head;
+  logic                           order_rst_n;
+  logic                           order_pop;
+  logic                           order_stored;
+  rd_trk_t                        order_head;
   logic    [$clog2(NumTrk+1)-1:0] order_count;
 
   assign order_rst_n = rst_n && !abort;
@@ -107,11 +107,11 @@ module iny_mshr_pick
   // NORMAL PICK
   // With the order empty, a fill that completes on a GO or data lane is picked in the same cycle.
   // The timeout lane is left out of that path because it depends on the S0 grant.
-  logic              fresh_any;
-  rd_trk_t           fresh_idx;
-  logic [NumTrk-1:0] abort_ready;
-  logic              normal_any;
-  rd_trk_t           normal_idx;
+  logic                 fresh_any;
+  rd_trk_t              fresh_idx;
+  logic    [NumTrk-1:0] abort_ready;
+  logic                 normal_any;
+  rd_trk_t              normal_idx;
 
   assign fresh_any = (order_push[LaneData:0] != '0);
 

@@ -5,14 +5,14 @@ module iny_multi_push_fifo #(
     parameter  int unsigned Pushes = 2,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic              [Pushes-1:0] push,
-    input  logic              [ Width-1:0] push_data[Pushes],
-    input  logic                           pop,
-    output logic              [ Width-1:0] head,
-    output logic                           not_empty,
-    output logic              [CountW-1:0] count
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [Pushes-1:0] push,
+    input  logic [ Width-1:0] push_data[Pushes],
+    input  logic              pop,
+    output logic [ Width-1:0] head,
+    output logic              not_empty,
+    output logic [CountW-1:0] count
 );
 
   // The slots are rounded up to a power of two, so the pointers wrap without a compare.
@@ -21,10 +21,10 @@ module iny_multi_push_fifo #(
   localparam int unsigned Slots = 1 << PtrW;
   localparam int unsigned PushCountW = $clog2(Pushes + 1);
 
-  logic [     Width-1:0] slots     [ Slots];
+  logic [     Width-1:0] slots      [ Slots];
   logic [      PtrW-1:0] rd_ptr;
   logic [      PtrW-1:0] wr_ptr;
-  logic [      PtrW-1:0] push_ptr  [Pushes];
+  logic [      PtrW-1:0] push_ptr   [Pushes];
   logic [PushCountW-1:0] push_count;
 
   // WRITE POSITIONS
