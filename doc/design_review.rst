@@ -854,27 +854,28 @@ by a verifier who did not read the RTL.
      - Both messages reach a read tracker a fixed two cycles after they transfer, so the order of completion is the
        order of transfer. Fills completed in the same cycle go by the completing message: H2D Rsp lane 0, lane 1,
        then H2D Data. The specification states both.
-     - ``go_snoop_order_1``
+     - ``go_snoop_order_1``, assertions ``a_apply_latency``, ``a_data_applied`` and ``a_fill_pick_oldest``
    * - L2
      - An orphaned tracker whose late GO and data arrive while its timeout install is still in the bank's batch
        would take the head of the order and hold every later fill behind the batch, or install before the timeout
        install that answers its operation.
      - medium
      - Such a fill joins the order in the cycle S0 takes its timeout install, and its window runs from that cycle.
-     - ``rd_timeout_late_fill_1``
+     - ``rd_timeout_late_fill_1``, assertions ``a_fill_order_head`` and ``a_orphan_install_after_timeout``
    * - L3
      - GO and H2D Data of one tracker applied in the same cycle: an insert per lane sees neither as the last message
        and never inserts the tracker, or inserts it twice.
      - high
-     - A tracker is inserted once, from the cycle in which it turns complete, ordered by the lowest completing lane.
-       An assertion checks that each tracker is in the order at most once.
-     - ``fill_same_cycle_1``, the order-FIFO assertions of ``iny_mshr_chk``
+     - A GO inserts its tracker when the data is in or arrives in the same cycle, and H2D Data only after an earlier
+       GO, so each tracker is inserted exactly once.
+     - ``fill_same_cycle_1``, assertion ``a_fill_order_count`` and the checker of the order FIFO
    * - L4
      - A message applied after the link-down abort has cleared the order inserts a stale entry, which installs the
        tracker's next use before its own GO and data.
      - high
-     - Nothing is inserted while the abort runs, and the order is cleared when it ends.
-     - ``link_down_fill_order_1``
+     - Both H2D inputs discard messages once the link is down, and the order is held clear and takes nothing for every
+       cycle of the abort.
+     - ``link_down_fill_order_1``, assertion ``a_fill_order_empty_in_abort``
    * - L5
      - A mark inherited from the operation ahead fails a fresh operation of the line that arrived after the snoop had
        cancelled the orphaned evict, which saw no orphaned tracker.
