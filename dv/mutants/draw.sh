@@ -197,10 +197,14 @@ my %test_of = (
   'iny_wb_issue'        => 'rw_many_sets_3',
   'iny_mshr'            => 'rw_many_sets_2',
   'iny_mshr_bank'       => 'rw_many_sets_2',
+  'iny_mshr_pick'       => 'rw_many_sets_2',
+  'iny_mshr_req'        => 'rw_many_sets_2',
+  'iny_mshr_fill'       => 'rw_many_sets_2',
   'iny_h2d_in'          => 'rw_many_sets_2',
   'iny_d2h_arb'         => 'rw_many_sets_2',
   'iny_maint'           => 'rw_many_sets_1',
   'iny_maint_flush'     => 'rw_many_sets_1',
+  'iny_maint_log'       => 'rw_many_sets_1',
   'iny_clflush'         => 'rw_many_sets_1',
 );
 
