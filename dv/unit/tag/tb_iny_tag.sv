@@ -266,6 +266,14 @@ module tb_iny_tag;
   line_state_e cache_state[NumBanks][SetsPerBank][NumWays];
   line_addr_t cache_line[NumBanks][SetsPerBank][NumWays];
 
+  // PSEUDO-LRU MODEL
+  // One tree per set, heap-ordered, cleared by the recovery sweep. A touch points every node on the way's path
+  // away from it, and the victim walk follows a node's bit (1 is right) unless that side holds only P ways.
+  // Victims are checked against it only where plru_exact is set, because the sweep test keeps lines the tree
+  // model does not follow.
+  bit plru_model[NumBanks][SetsPerBank][NumWays-1];
+  bit plru_exact;
+
   // READ TRACKERS
   rt_rec_t rts[NumBanks][RdTrkPerBank];
   int install_q[NumBanks][$];
@@ -414,6 +422,29 @@ module tb_iny_tag;
   endfunction
 
   // CACHE MODEL HELPERS
+  function automatic void plru_touch(int b, int set, int way);
+    int node = 0;
+    for (int level = WayW - 1; level >= 0; level--) begin
+      bit right = way[level];
+      plru_model[b][set][node] = !right;
+      node = 2 * node + 1 + int'(right);
+    end
+  endfunction
+
+  function automatic bit plru_open(int b, int set, int node);
+    if (node >= NumWays - 1) return cache_state[b][set][node-(NumWays-1)] != LINE_P;
+    return plru_open(b, set, 2 * node + 1) || plru_open(b, set, 2 * node + 2);
+  endfunction
+
+  function automatic int plru_victim(int b, int set);
+    int node = 0;
+    while (node < NumWays - 1) begin
+      bit right = plru_model[b][set][node] ? plru_open(b, set, 2 * node + 2) : !plru_open(b, set, 2 * node + 1);
+      node = 2 * node + 1 + int'(right);
+    end
+    return node - (NumWays - 1);
+  endfunction
+
   function automatic int find_way(int b, line_addr_t line);
     set_t set = set_of(line);
     for (int w = 0; w < NumWays; w++) begin
@@ -888,6 +919,11 @@ module tb_iny_tag;
           st.name(),
           lowest_invalid
           ));
+      ok = 1'b0;
+    end
+    if (plru_exact && lowest_invalid < 0 && way != plru_victim(b, set)) begin
+      err($sformatf("bank %0d set %0d: %s of %s took way %0d, the pseudo-LRU victim is way %0d", b, set, what,
+                    hex(line), way, plru_victim(b, set)));
       ok = 1'b0;
     end
     count_eviction(b, "victim");
@@ -1566,6 +1602,7 @@ module tb_iny_tag;
                 ));
           if (rav || wav || cv)
             err($sformatf("bank %0d: %s hit %s with tracker or completion outputs", b, what, st.name()));
+          plru_touch(b, set, way);
           note_covered("read hit");
         end else begin
           if (!rav) begin
@@ -1611,6 +1648,7 @@ module tb_iny_tag;
                 ));
           if (rav || wav) err($sformatf("bank %0d: %s hit with tracker outputs", b, what));
           cache_state[b][set][way] = LINE_M;
+          plru_touch(b, set, way);
           note_covered($sformatf("ownership hit %s", st.name()));
         end else begin
           if (!rav) begin
@@ -1626,6 +1664,7 @@ module tb_iny_tag;
             check_rd_alloc(b, id, ra, what);
             count_eviction(b, "ownership drop of S");
             cache_state[b][set][way] = LINE_P;
+            plru_touch(b, set, way);
             alloc_rt(b, c, ra);
             note_covered("ownership hit S");
           end else begin
@@ -1725,6 +1764,7 @@ module tb_iny_tag;
     if (wav) alloc_wt(b, c, wa);
     cache_state[b][set][way] = LINE_P;
     cache_line[b][set][way]  = ops[id].op.line;
+    plru_touch(b, set, way);
     alloc_rt(b, c, ra);
   endtask
 
@@ -1990,8 +2030,12 @@ module tb_iny_tag;
       end
       if (maint.op_ready[b] && !maint.op_valid[b]) err($sformatf("bank %0d: maintenance ready without valid", b));
       if (maint.op_valid[b] && maint.op_ready[b]) begin
-        if (flushing) flush_busy[b] = 1'b1;
-        else sweep_set[b]++;
+        if (flushing) begin
+          flush_busy[b] = 1'b1;
+        end else begin
+          for (int n = 0; n < NumWays - 1; n++) plru_model[b][maint.op[b].set][n] = 1'b0;
+          sweep_set[b]++;
+        end
       end
       if (maint.sweep_lost[b]) begin
         if (bank_of(maint.sweep_lost_line[b]) != bank_t'(b))

@@ -1078,6 +1078,216 @@
     ctrl.timeout_tick = '0;
   endtask
 
+  // S3 OUTCOMES FOLLOWED IN THE SAME SET
+  // Op A of each S3 outcome (a miss taking an invalid, clean or dirty victim, a read hit, an ownership hit of E and
+  // M, an upgrade of S, an install of each GO state, a snoop of each state change, an uncached write evicting a dirty
+  // or dropping a clean line) is followed by op B of the same set, whose S0 entry comes 1 to 4 cycles after A's. B is
+  // a read, an ownership, weak or strong write or a snoop, of A's line, of another line of the set or of a new one.
+  // The model checks both decisions, pseudo-LRU victims exactly, and every line of the set is read afterwards.
+  typedef enum int {
+    FA_MISS_INVALID,
+    FA_MISS_CLEAN,
+    FA_MISS_DIRTY,
+    FA_READ_HIT,
+    FA_OWN_E,
+    FA_OWN_M,
+    FA_UPGRADE_S,
+    FA_INSTALL_M,
+    FA_INSTALL_E,
+    FA_INSTALL_S,
+    FA_INSTALL_I,
+    FA_SNP_INV_E,
+    FA_SNP_DATA_M,
+    FA_SNP_INV_M,
+    FA_SNP_DATA_E,
+    FA_SNP_CUR,
+    FA_STRONG_M,
+    FA_STRONG_E
+  } follow_first_e;
+
+  typedef enum int {
+    FB_READ_SAME,
+    FB_READ_OTHER,
+    FB_READ_NEW,
+    FB_OWN_OTHER,
+    FB_OWN_NEW,
+    FB_STRONG_OTHER,
+    FB_WEAK_NEW,
+    FB_SNP_INV_SAME,
+    FB_SNP_DATA_OTHER
+  } follow_next_e;
+
+  int follow_round;
+
+  function automatic bit follow_is_install(follow_first_e a);
+    return a inside {FA_INSTALL_M, FA_INSTALL_E, FA_INSTALL_S, FA_INSTALL_I};
+  endfunction
+
+  function automatic bit follow_is_snoop(follow_first_e a);
+    return a inside {FA_SNP_INV_E, FA_SNP_DATA_M, FA_SNP_INV_M, FA_SNP_DATA_E, FA_SNP_CUR};
+  endfunction
+
+  // One round on a fresh set. The op A is offered at t and B at t + offset, and the distance of their S0 entries
+  // is returned (-100 when either did not enter).
+  task automatic follow_round_run(follow_first_e a, follow_next_e bop, int offset, output int gap, output int late_a,
+                                 output int late_b);
+    int b = follow_round % NumBanks;
+    int set = (follow_round / NumBanks) % SetsPerBank;
+    int tag_base = 'h2000 + 64 * follow_round;
+    line_addr_t lines[$];
+    line_state_e states[$];
+    line_addr_t x;
+    line_addr_t other;
+    line_addr_t fresh;
+    line_state_e x_state;
+    int filled;
+    int a_id = -1;
+    int a_sid = -1;
+    int a_rt = -1;
+    int b_id = -1;
+    int b_sid = -1;
+    int t;
+    int a_entry;
+    int b_entry;
+    late_a = 0;
+    late_b = 0;
+    follow_round++;
+    gap = -100;
+
+    // SET CONTENTS
+    x_state = LINE_E;
+    if (a inside {FA_OWN_M, FA_SNP_DATA_M, FA_SNP_INV_M, FA_STRONG_M}) x_state = LINE_M;
+    if (a == FA_UPGRADE_S) x_state = LINE_S;
+    filled = (a == FA_MISS_INVALID) ? 8 : (follow_is_install(a) ? NumWays - 1 : NumWays);
+    for (int i = 0; i < filled; i++) begin
+      line_state_e st = (i % 3 == 0) ? LINE_E : (i % 3 == 1) ? LINE_M : LINE_S;
+      if (a == FA_MISS_CLEAN) st = LINE_E;
+      if (a == FA_MISS_DIRTY) st = LINE_M;
+      if (i == 0 && !follow_is_install(a) && !(a inside {FA_MISS_INVALID, FA_MISS_CLEAN, FA_MISS_DIRTY})) st = x_state;
+      lines.push_back(line_of(bank_t'(b), set_t'(set), tag_t'(tag_base + i)));
+      states.push_back(st);
+    end
+    establish(lines, states);
+    wait_quiet(4000, "s3 follow setup");
+    // touch the ways in a fixed order so the pseudo-LRU victim is not simply way 0
+    for (int i = filled - 1; i >= 0; i -= 2) void'(push_op(i % NumPorts, LOP_READ, lines[i], 1'b0, 0));
+    wait_quiet(2000, "s3 follow touch");
+
+    x = lines[0];
+    other = lines[1];
+    fresh = line_of(bank_t'(b), set_t'(set), tag_t'(tag_base + 40));
+    if (a inside {FA_MISS_INVALID, FA_MISS_CLEAN, FA_MISS_DIRTY} || follow_is_install(a))
+      x = line_of(bank_t'(b), set_t'(set), tag_t'(tag_base + 32));
+
+    // an install needs its read miss first, held until the GO is given
+    if (follow_is_install(a)) begin
+      int id;
+      hold_line[x] = 1'b1;
+      go_override[x] = (a == FA_INSTALL_M) ? GO_M : (a == FA_INSTALL_E) ? GO_E : (a == FA_INSTALL_S) ? GO_S : GO_I;
+      id = push_op(0, LOP_READ, x, 1'b0, 0);
+      wait_decided(id, 400);
+      a_rt = rt_busy_line(b, x);
+      if (a_rt < 0) begin
+        err($sformatf("s3 follow: no read tracker for %s", hex(x)));
+        hold_line.delete(x);
+        go_override.delete(x);
+        return;
+      end
+    end
+
+    // OPS A AND B
+    t = cycle + 8;
+    if (follow_is_install(a)) begin
+      hold_line.delete(x);
+      rts[b][a_rt].go_at = t;
+      rts[b][a_rt].data_at = t;
+      rts[b][a_rt].install_cycle = -1;
+    end else if (follow_is_snoop(a)) begin
+      h2d_req_op_e opcode = (a inside {FA_SNP_INV_E, FA_SNP_INV_M}) ? SNP_INV :
+          (a == FA_SNP_CUR) ? SNP_CUR : SNP_DATA;
+      a_sid = push_snoop(opcode, x, t);
+    end else begin
+      lop_kind_e kind = (a inside {FA_MISS_INVALID, FA_MISS_CLEAN, FA_MISS_DIRTY, FA_READ_HIT}) ? LOP_READ :
+          (a inside {FA_STRONG_M, FA_STRONG_E}) ? LOP_WR_STRONG : LOP_WR_OWN;
+      a_id = push_op(0, kind, x, 1'b1, t);
+    end
+    case (bop)
+      FB_READ_SAME: b_id = push_op(1, LOP_READ, x, 1'b0, t + offset);
+      FB_READ_OTHER: b_id = push_op(1, LOP_READ, other, 1'b0, t + offset);
+      FB_READ_NEW: b_id = push_op(1, LOP_READ, fresh, 1'b0, t + offset);
+      FB_OWN_OTHER: b_id = push_op(1, LOP_WR_OWN, other, 1'b1, t + offset);
+      FB_OWN_NEW: b_id = push_op(1, LOP_WR_OWN, fresh, 1'b1, t + offset);
+      FB_STRONG_OTHER: b_id = push_op(1, LOP_WR_STRONG, other, 1'b1, t + offset);
+      FB_WEAK_NEW: b_id = push_op(1, LOP_WR_WEAK, fresh, 1'b1, t + offset);
+      FB_SNP_INV_SAME: b_sid = push_snoop(SNP_INV, follow_is_snoop(a) ? other : x, t + offset);
+      default: b_sid = push_snoop(SNP_DATA, other, t + offset);
+    endcase
+    // B may reuse the install's read tracker, so the install cycle is taken as soon as it is known
+    a_entry = -1;
+    if (a_rt >= 0) begin
+      int start = cycle;
+      while (rts[b][a_rt].install_cycle < 0 && cycle - start < 400) tick(1);
+      a_entry = rts[b][a_rt].install_cycle;
+    end
+    wait_quiet(4000, "s3 follow");
+    go_override.delete(x);
+
+    if (a_rt < 0) a_entry = (a_id >= 0) ? ops[a_id].entry : snoops[a_sid].entry;
+    b_entry = (b_id >= 0) ? ops[b_id].entry : snoops[b_sid].entry;
+    if (a_entry >= 0 && b_entry >= 0) gap = b_entry - a_entry;
+    late_a = (a_entry >= 0) ? a_entry - t : 0;
+    late_b = (b_entry >= 0) ? b_entry - (t + offset) : 0;
+
+    // PROBE
+    // Every line the model holds valid in the set is read, so a state or tag that the array got wrong shows as a
+    // miss or a wrong way here.
+    for (int w = 0; w < NumWays; w++) begin
+      if (is_valid_state(cache_state[b][set][w]))
+        void'(push_op(w % NumPorts, LOP_READ, cache_line[b][set][w], 1'b0, 0));
+    end
+    wait_quiet(4000, "s3 follow probe");
+  endtask
+
+  // A miss writes its tag row, and S0 issues no tag read to that half in the cycle the write leaves, so no op of the
+  // set enters exactly then. A write that claims the bank's write entry leaves it empty until the refill, so a second
+  // such write may not follow at every distance. Only these two rules excuse a distance, the first only when the offers
+  // were seen to straddle it.
+  task automatic test_s3_follow(follow_first_e firsts[$]);
+    plru_exact = 1'b1;
+    go_lat_min = 4;
+    go_lat_max = 12;
+    foreach (firsts[i]) begin
+      follow_first_e a = firsts[i];
+      bit a_tag = a inside {FA_MISS_INVALID, FA_MISS_CLEAN, FA_MISS_DIRTY};
+      bit a_claims = a inside {FA_STRONG_M, FA_STRONG_E};
+      for (int k = 0; k < 9; k++) begin
+        follow_next_e bop = follow_next_e'(k);
+        bit b_claims = bop inside {FB_STRONG_OTHER, FB_WEAK_NEW};
+        for (int d = 1; d <= 4; d++) begin
+          int gap = -100;
+          int late_a = 0;
+          int late_b = 0;
+          int offset = d;
+          bit below = 1'b0;
+          bit above = 1'b0;
+          for (int tries = 0; tries < 5 && gap != d && !(a_tag && below && above); tries++) begin
+            follow_round_run(a, bop, offset, gap, late_a, late_b);
+            if (gap > -100 && gap < d) below = 1'b1;
+            if (gap > d) above = 1'b1;
+            offset = d + late_a - late_b;
+          end
+          if (gap == d) note_covered($sformatf("%s then %s at %0d", a.name(), bop.name(), d));
+          else if ((a_tag && below && above) || (a_claims && b_claims))
+            note_covered($sformatf("%s then %s not issued %0d cycles apart", a.name(), bop.name(), d));
+          else
+            err($sformatf("s3 follow: %s then %s never entered %0d cycles apart (last %0d)", a.name(), bop.name(),
+                          d, gap));
+        end
+      end
+    end
+    plru_exact = 1'b0;
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -1110,6 +1320,13 @@
       "r31_weak_stream": test_r31_weak_stream();
       "r29_flush_held": test_r29_flush_held();
       "r30_idle_timeout": test_r30_idle_timeout();
+      "s3_follow_miss": test_s3_follow('{FA_MISS_INVALID, FA_MISS_CLEAN});
+      "s3_follow_miss_dirty": test_s3_follow('{FA_MISS_DIRTY, FA_READ_HIT});
+      "s3_follow_own": test_s3_follow('{FA_OWN_E, FA_OWN_M, FA_UPGRADE_S});
+      "s3_follow_strong": test_s3_follow('{FA_STRONG_M, FA_STRONG_E});
+      "s3_follow_install": test_s3_follow('{FA_INSTALL_M, FA_INSTALL_E, FA_INSTALL_S, FA_INSTALL_I});
+      "s3_follow_snoop": test_s3_follow('{FA_SNP_INV_E, FA_SNP_DATA_M, FA_SNP_INV_M});
+      "s3_follow_snoop_clean": test_s3_follow('{FA_SNP_DATA_E, FA_SNP_CUR});
       default: begin
         err($sformatf("unknown test %s", test_name));
         report();
