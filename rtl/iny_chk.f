@@ -15,6 +15,7 @@ rtl/chk/iny_snp_chk.sv
 rtl/chk/iny_tag_chk.sv
 rtl/chk/iny_tag_flags_chk.sv
 rtl/chk/iny_tag_decide_chk.sv
+rtl/chk/iny_tag_outcome_chk.sv
 rtl/chk/iny_wb_chk.sv
 rtl/chk/iny_perf_pkg.sv
 rtl/chk/iny_perf_mon.sv

@@ -55,12 +55,13 @@ rtl/core/iny_tag.sv
 rtl/core/iny_tag_arb.sv
 rtl/core/iny_tag_held.sv
 rtl/core/iny_tag_sweep.sv
-rtl/core/iny_tag_rows.sv
+rtl/core/iny_tag_arrays.sv
 rtl/core/iny_tag_lookup.sv
 rtl/core/iny_tag_flags.sv
 rtl/core/iny_tag_bank.sv
-rtl/core/iny_tag_compare.sv
+rtl/core/iny_tag_outcome.sv
 rtl/core/iny_tag_decide.sv
+rtl/core/iny_tag_decide_snoop.sv
 rtl/core/iny_tag_plru.sv
 rtl/core/iny_tag_replay.sv
 rtl/core/iny_wb_alloc.sv

@@ -13,6 +13,7 @@ module iny_tag_chk
     input logic                     rt_install_ready,
     input logic                     snp_op_valid,
     input logic                     snp_op_ready,
+    input logic                     snp_tag_wait,   // the offered snoop's tag half is written this cycle
     input logic                     maint_op_valid,
     input logic                     maint_op_ready,
     input logic    [           6:0] takes,
@@ -134,6 +135,21 @@ module iny_tag_chk
 
   a_maint_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) maint_op_ready |-> maint_op_valid);
+
+  // TAG-HALF WAIT OF A SNOOP
+  // The specification allows a snoop three cycles of waiting for the tag-array half of its set.
+  logic [2:0] snoop_tag_waits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !snp_op_valid || snp_op_ready) begin
+      snoop_tag_waits <= '0;
+    end else if (snp_tag_wait && snoop_tag_waits != '1) begin
+      snoop_tag_waits <= snoop_tag_waits + 1'b1;
+    end
+  end
+
+  a_snoop_tag_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_op_valid && snp_tag_wait |-> snoop_tag_waits < 3'd3);
 
   // SET HAZARD
   // Only maintenance ops still wait for their set to leave S1 to S3, so nothing older of the set is in flight.
@@ -406,6 +422,7 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .rt_install_ready(rt_install_ready),
     .snp_op_valid(snp_op_valid),
     .snp_op_ready(snp_op_ready),
+    .snp_tag_wait(u_arb.tag_block && (snp_op.line[iny_pkg::BankW] == u_arb.tag_block_half)),
     .maint_op_valid(maint_op_valid),
     .maint_op_ready(maint_op_ready),
     .takes({
@@ -428,10 +445,10 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .s2_maint(s2_op.src == iny_tag_pkg::SRC_MAINT),
     .s3_takes_credit(u_arb.s3_takes_credit),
     .dop_valid(dop_valid),
-    .tag_read_even(g_tag_half[0].read),
-    .tag_write_even(g_tag_half[0].write),
-    .tag_read_odd(g_tag_half[1].read),
-    .tag_write_odd(g_tag_half[1].write),
+    .tag_read_even(u_arrays.g_tag_half[0].read),
+    .tag_write_even(u_arrays.g_tag_half[0].write),
+    .tag_read_odd(u_arrays.g_tag_half[1].read),
+    .tag_write_odd(u_arrays.g_tag_half[1].write),
     .rt_alloc_valid(rt_alloc_valid),
     .rt_free_valid(rt_free_valid),
     .wt_alloc_valid(wt_alloc_valid),

@@ -143,9 +143,14 @@ module iny_snp
   // data is valid the cycle after the read and is then held, so the offer stays stable.
   op_fields_t accept_fields;
   bank_t      accept_bank;
+  trk_vec_t   tag_half;  // tag-array half of each tracker's set
 
   assign accept_fields = '{opcode: h2d_req_opcode, line: h2d_req_addr, uqid: h2d_req_uqid};
   assign accept_bank   = bank_of(h2d_req_addr);
+
+  always_ff @(posedge clk) begin
+    if (accept_legal) tag_half[free_idx] <= set_of(h2d_req_addr)[0];
+  end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic       arrive;
@@ -222,6 +227,10 @@ module iny_snp
 
     assign out_fields = fields_fresh ? rf_fields : fields_hold;
     assign snp.op_valid[b] = out_valid && link_active;
+    // The bank keeps the half of a snoop it is about to see free of new tag writes, which bounds the snoop's
+    // wait for the tag array.
+    assign snp.next_valid[b] = read && link_active;
+    assign snp.next_half[b] = tag_half[read_idx];
     assign snp.op[b] = '{out_idx, out_fields.opcode, out_fields.line, out_fields.uqid};
   end
 

@@ -87,6 +87,8 @@ module iny_tag
         .wt_snoop_uqid        (wt.snoop_uqid[b]),
         .snp_op_valid         (snp.op_valid[b]),
         .snp_op               (snp.op[b]),
+        .snp_next_valid       (snp.next_valid[b]),
+        .snp_next_half        (snp.next_half[b]),
         .snp_op_ready         (snp.op_ready[b]),
         .snp_result_valid     (snp.result_valid[b]),
         .snp_result           (snp.result[b]),

@@ -16,6 +16,8 @@ module iny_tag_arb
     input  logic                       snoop_valid,
     input  snoop_op_t                  snoop,
     output logic                       snoop_ready,
+    input  logic                       snoop_next_valid,
+    input  logic                       snoop_next_half,
     input  logic                       maint_valid,
     input  maint_op_t                  maint,
     output logic                       maint_ready,
@@ -39,7 +41,8 @@ module iny_tag_arb
     input bank_op_t s2_op,
     input bank_op_t s3_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     s3_tag_may_write,
+    input logic     w_tag_write,  // the write stage writes a tag row
+    input logic     w_tag_half,
     input logic     dop_valid,
     input logic     dop_credit,
 
@@ -116,12 +119,19 @@ module iny_tag_arb
     return stage_valid && !replay && (op_src == src);
   endfunction
 
-  // The allocation write in S3 blocks only S0 reads of its own tag half.
-  assign tag_block = s3_tag_may_write;
-  assign tag_block_half = s3_op.set[0];
+  // The tag row write of the write stage blocks only S0 reads of its own tag half.
+  assign tag_block = w_tag_write;
+  assign tag_block_half = w_tag_half;
 
   function automatic logic tag_half_busy(logic parity);
     return tag_block && (parity == tag_block_half);
+  endfunction
+
+  // A tag write blocks its half one cycle, in the write stage, four cycles after its op entered S0. Ops that entered
+  // in the four cycles before a snoop arrives could hold it for four cycles, so no AXI op enters the half of a snoop
+  // due next cycle. The ops already in flight then hold it for at most three.
+  function automatic logic snoop_half_due(logic parity);
+    return snoop_next_valid && (parity == snoop_next_half);
   endfunction
 
   // ADMISSION
@@ -178,6 +188,8 @@ module iny_tag_arb
     assign port_entry[p] = port_valid[p] && needs_entry;
     assign port_ok[p] = port_valid[p] && !tag_half_busy(
         port_parity
+    ) && !snoop_half_due(
+        port_parity
     ) && credit_main && axi_room && !flush_hold && entry_ok;
   end
 
@@ -193,7 +205,8 @@ module iny_tag_arb
   assign take_snoop = take_snoop_slot && snoop_ok && !woken_due;
   assign take_replay_snoop = take_snoop_slot && !take_snoop;
   assign take_install = install_ok && !take_snoop_slot;
-  assign take_replay = !take_snoop_slot && !take_install && pick_valid && !pick_snoop;
+  assign take_replay = !take_snoop_slot && !take_install && pick_valid && !pick_snoop &&
+      !snoop_half_due(pick_op.line[BankW]);
   assign take_redo = !take_snoop_slot && !take_install && !take_replay && redo_ok;
   assign take_maint = !take_snoop_slot && !take_install && !take_replay && !take_redo && maint_ok;
   assign take_port = !take_snoop_slot && !take_install && !take_replay && !take_redo && !take_maint && (port_ok != '0);

@@ -78,6 +78,8 @@ module iny_tag_bank
     // snoops
     input  logic          snp_op_valid,
     input  snoop_op_t     snp_op,
+    input  logic          snp_next_valid,
+    input  logic          snp_next_half,
     output logic          snp_op_ready,
     output logic          snp_result_valid,
     output snoop_result_t snp_result,
@@ -146,7 +148,8 @@ module iny_tag_bank
   logic replay_park;
   entry_t replay_park_entry;
   logic replay_free;
-  logic s3_tag_may_write;
+  logic w_tag_write;
+  logic w_tag_half;
 
   // S0 ARBITRATION
 
@@ -199,6 +202,8 @@ module iny_tag_bank
       .snoop_valid      (snp_op_valid),
       .snoop            (snp_op),
       .snoop_ready      (snp_op_ready),
+      .snoop_next_valid (snp_next_valid),
+      .snoop_next_half  (snp_next_half),
       .maint_valid      (maint_op_valid),
       .maint            (maint_op),
       .maint_ready      (maint_op_ready),
@@ -217,7 +222,8 @@ module iny_tag_bank
       .s1_op            (s1_op),
       .s2_op            (s2_op),
       .s3_op            (s3_op),
-      .s3_tag_may_write (s3_tag_may_write),
+      .w_tag_write      (w_tag_write),
+      .w_tag_half       (w_tag_half),
       .dop_valid        (dop_valid),
       .dop_credit       (dop_credit),
       .free_count       (free_count),
@@ -274,55 +280,45 @@ module iny_tag_bank
   // The abort frees every held entry in its own cycle, so S3 must not take one then.
   assign victim_entry_valid   = victim_valid_q && !wt_held_drop;
 
-  // ARRAYS
-
-  state_word_t s1_state_word;
-  tag_row_t tag_rdata[2];
+  // ARRAYS AND WRITE STAGE
   logic state_write;
   state_word_t state_mask;
   state_word_t state_data;
   logic tag_write;
   tag_row_t tag_wdata;
-
-  iny_rf_1r1w #(
-      .Depth(SetsPerBank),
-      .Width(StateWordW)
-  ) u_state (
-      .clk    (clk),
-      .rd_en  (s0_valid),
-      .rd_addr(s0_op.set),
-      .rd_data(s1_state_word),
-      .wr_en  (state_write),
-      .wr_addr(s3_op.set),
-      .wr_data(state_data),
-      .wr_mask(state_mask)
-  );
+  tag_row_t s2_tag_fwd;
+  state_word_t s2_state_fwd;
+  tag_row_t s3_tag_row;
+  logic s3_invalidate;
+  way_vec_t sweep_keep_ways;
 
   always_comb begin
-    tag_wdata = s3.tag_row;
+    tag_wdata = s3_tag_row;
     tag_wdata[s3.victim_way*TagW+:TagW] = tag_of(s3_op.line);
   end
 
-  for (genvar half = 0; half < 2; half++) begin : g_tag_half
-    logic read;
-    logic write;
-    logic [HalfSetW-1:0] addr;
-    assign read  = s0_reads_tags && (s0_op.set[0] == half[0]);
-    assign write = tag_write && (s3_op.set[0] == half[0]);
-    assign addr  = write ? HalfSetW'(s3_op.set >> 1) : HalfSetW'(s0_op.set >> 1);
-
-    iny_sram_1p #(
-        .Depth(HalfSets),
-        .Width(TagRowW)
-    ) u_tags (
-        .clk  (clk),
-        .ce   (read || write),
-        .we   (write),
-        .addr (addr),
-        .wdata(tag_wdata),
-        .rdata(tag_rdata[half])
-    );
-  end
+  iny_tag_arrays u_arrays (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s0_valid     (s0_valid),
+      .s0_reads_tags(s0_reads_tags),
+      .s0_set       (s0_op.set),
+      .s1_set       (s1_op.set),
+      .s2_set       (s2_op.set),
+      .s3_set       (s3_op.set),
+      .state_write  (state_write),
+      .state_mask   (state_mask),
+      .state_data   (state_data),
+      .tag_write    (tag_write),
+      .tag_wdata    (tag_wdata),
+      .s3_clear     (s3_invalidate),
+      .s3_keep_ways (sweep_keep_ways),
+      .s2_tag_row   (s2_tag_fwd),
+      .s2_state_word(s2_state_fwd),
+      .s3_tag_row   (s3_tag_row),
+      .w_tag_write  (w_tag_write),
+      .w_tag_half   (w_tag_half)
+  );
 
   // S1 LOOKUPS
 
@@ -363,26 +359,16 @@ module iny_tag_bank
   assign clf_lookup_valid = s1_searches;
   assign clf_lookup_line = s1_op.line;
 
-  // SAME-SET FORWARDING
-  tag_row_t s2_tag_fwd;
-  state_word_t s2_state_fwd;
+  // S3 WRITE FOR THE OUTCOME SELECTS
+  // The way S3 can write and the set match come from registers. Only the four selects below come from the decision.
+  logic s3_same_set;
+  way_t s3_way;
+  logic way_write;
+  line_state_e way_state;
+  logic plru_write;
 
-  iny_tag_rows u_rows (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s1_set       (s1_op.set),
-      .s2_set       (s2_op.set),
-      .s3_set       (s3_op.set),
-      .tag_rdata    (tag_rdata),
-      .s1_state_word(s1_state_word),
-      .state_write  (state_write),
-      .state_mask   (state_mask),
-      .state_data   (state_data),
-      .tag_write    (tag_write),
-      .tag_wdata    (tag_wdata),
-      .s2_tag_row   (s2_tag_fwd),
-      .s2_state_word(s2_state_fwd)
-  );
+  assign s3_same_set = s3_valid && (s3_op.set == s2_op.set);
+  assign s3_way = (s3_op.src == SRC_INSTALL) ? s3_op.way : s3.evict_way;
 
   // S2 COMPARE AND TRACKER REQUESTS
   iny_tag_lookup #(
@@ -396,6 +382,13 @@ module iny_tag_bank
       .s2_state_word   (s2_state_fwd),
       .s2_tail_valid   (s2_tail_valid),
       .s2_tail_entry   (s2_tail_entry),
+      .s3_same_set     (s3_same_set),
+      .s3_way          (s3_way),
+      .s3_tag          (tag_of(s3_op.line)),
+      .s3_way_write    (way_write),
+      .s3_way_state    (way_state),
+      .s3_tag_write    (tag_write),
+      .s3_plru_touch   (plru_write),
       .rt_match_valid  (rt_match_valid),
       .rt_match_idx    (rt_match_idx),
       .wt_match_valid  (wt_match_valid),
@@ -423,7 +416,6 @@ module iny_tag_bank
       .link_active     (link_active),
       .flush_hold      (flush_hold),
       .s3              (s3),
-      .s3_tag_may_write(s3_tag_may_write),
       .wt_new_now      (wt_new_now),
       .wt_new_last     (wt_new_last)
   );
@@ -472,7 +464,6 @@ module iny_tag_bank
   wait_e leave_wait;
   wait_idx_t leave_wait_idx;
   logic leave_chain;
-  way_vec_t sweep_keep_ways;
 
   assign s3_claim = s3_op.claim && !wt_held_drop;
 
@@ -529,6 +520,9 @@ module iny_tag_bank
       .state_mask        (state_mask),
       .state_data        (state_data),
       .tag_write         (tag_write),
+      .way_write         (way_write),
+      .way_state         (way_state),
+      .plru_write        (plru_write),
       .rt_alloc_valid    (rt_alloc_valid),
       .rt_alloc          (rt_alloc),
       .rt_retire_valid   (rt_retire_valid),
@@ -625,6 +619,7 @@ module iny_tag_bank
     return in_stage && (src == SRC_MAINT) && (mop == MOP_INVALIDATE);
   endfunction
 
+  assign s3_invalidate = stage_invalidate[2];
   assign stage_invalidate = {
     invalidate_op(s3_valid, s3_op.src, s3_op.mop),
     invalidate_op(s2_valid, s2_op.src, s2_op.mop),
@@ -643,10 +638,10 @@ module iny_tag_bank
       .maint_take      (maint_op_ready && maint_op.kind == MOP_INVALIDATE),
       .room            (sweep_room),
       .stage_invalidate(stage_invalidate),
-      .s3_invalidate   (stage_invalidate[2]),
+      .s3_invalidate   (s3_invalidate),
       .s3_set          (s3_op.set),
       .s3_m_ways       (s3.m_ways),
-      .s3_tag_row      (s3.tag_row),
+      .s3_tag_row      (s3_tag_row),
       .keep_ways       (sweep_keep_ways),
       .lost            (sweep_lost),
       .lost_line       (sweep_lost_line),

@@ -69,6 +69,9 @@ module iny_tag_decide
     output state_word_t state_mask,
     output state_word_t state_data,
     output logic        tag_write,    // new tag into victim_way
+    output logic        way_write,    // one way's state, that of evict_way or of an install's way
+    output line_state_e way_state,
+    output logic        plru_write,   // touch of evict_way
 
     // trackers
     output logic      rt_alloc_valid,
@@ -132,10 +135,7 @@ module iny_tag_decide
   logic use_claim;  // the allocation takes the claimed entry, else the victim entry
 
   // line state and PLRU updates merged into one masked write
-  logic way_write;
   way_t way_index;
-  line_state_e way_state;
-  logic plru_write;
   way_t plru_way;
   logic clear_set;
 
@@ -167,6 +167,44 @@ module iny_tag_decide
   assign orphan_match = (rt_conflict && rt_orphaned) || (wt_conflict && wt_orphaned) || (clf_match && clf_orphaned);
 
   assign install_abort = op.aborted || !link_active;
+
+  // SNOOP ANSWER
+  logic snoop_answer;
+  logic snoop_park;
+  d2h_rsp_op_e snoop_rsp;
+  snoop_src_e snoop_source;
+  logic snoop_array_data;
+  logic snoop_wt;
+  logic snoop_wt_cancel;
+  logic snoop_wt_take_data;
+  logic snoop_way_write;
+  line_state_e snoop_way_state;
+
+  iny_tag_decide_snoop u_snoop (
+      .opcode           (op.snp_opcode),
+      .link_active      (link_active),
+      .hit              (hit),
+      .hit_state        (hit_state),
+      .clf_match        (clf_match),
+      .rt_conflict      (rt_conflict),
+      .rt_go_received   (rt_go_received),
+      .wt_conflict      (wt_conflict),
+      .wt_is_evict      (wt_is_evict),
+      .wt_is_dirty      (wt_is_dirty),
+      .wt_req_issued    (wt_req_issued),
+      .wt_pull_committed(wt_pull_committed),
+      .wt_data_left     (wt_data_left),
+      .answer           (snoop_answer),
+      .park             (snoop_park),
+      .rsp              (snoop_rsp),
+      .source           (snoop_source),
+      .array_data       (snoop_array_data),
+      .wt_snoop         (snoop_wt),
+      .wt_cancel        (snoop_wt_cancel),
+      .wt_take_data     (snoop_wt_take_data),
+      .way_write        (snoop_way_write),
+      .way_state        (snoop_way_state)
+  );
 
   always_comb begin
     way_write = 1'b0;
@@ -469,66 +507,24 @@ module iny_tag_decide
         // Snoops still in the bank at link-down are dropped without an answer or a state change.
         SRC_SNOOP: begin
           leave = LEAVE_DONE;
-          snoop_valid = 1'b1;
-
-          if (!link_active) begin
-            snoop_valid = 1'b0;
-
-          end else if (wt_conflict) begin
-            wt_snoop_valid = 1'b1;
-            if (wt_is_evict && !wt_req_issued) begin
-              wt_snoop_cancel = 1'b1;
-              wt_snoop_take_data = wt_is_dirty;
-              snoop_result.rsp = wt_is_dirty ? RSP_I_FWD_M : RSP_I_HIT_SE;
-            end else if (wt_is_dirty && !wt_pull_committed && !wt_data_left) begin
-              wt_snoop_take_data = 1'b1;
-              snoop_result.rsp   = RSP_I_FWD_M;
-            end else if (wt_is_evict && !wt_is_dirty && !wt_pull_committed) begin
-              snoop_result.rsp = RSP_I_HIT_SE;
-            end
-            if (wt_snoop_take_data) snoop_result.source = SNP_SRC_WRITE_TRACKER;
-
-          end else if (rt_conflict && rt_go_received) begin
-            // GO seen but the install is still to come: answer after it.
-            snoop_valid = 1'b0;
+          snoop_valid = snoop_answer;
+          snoop_result.rsp = snoop_rsp;
+          snoop_result.source = snoop_source;
+          wt_snoop_valid = snoop_wt;
+          wt_snoop_cancel = snoop_wt_cancel;
+          wt_snoop_take_data = snoop_wt_take_data;
+          way_write = snoop_way_write;
+          way_index = hit_way;
+          way_state = snoop_way_state;
+          if (snoop_park) begin
             leave = LEAVE_PARK;
             leave_wait = WAIT_RT;
             leave_wait_idx = wait_idx_t'(rt_idx);
-
-          end else if (hit && !clf_match) begin
-            way_index = hit_way;
-            way_state = hit_state;
-            unique case (hit_state)
-              LINE_M: begin
-                snoop_result.source = SNP_SRC_ARRAY;
-                dop_valid = 1'b1;
-                dop.kind = DOP_SNOOP;
-                dop.way = hit_way;
-                way_write = 1'b1;
-                if (op.snp_opcode == SNP_DATA) begin
-                  snoop_result.rsp = RSP_S_FWD_M;
-                  way_state = LINE_S;
-                end else begin
-                  snoop_result.rsp = RSP_I_FWD_M;
-                  way_state = LINE_I;
-                end
-              end
-              default: begin
-                unique case (op.snp_opcode)
-                  SNP_INV: begin
-                    snoop_result.rsp = RSP_I_HIT_SE;
-                    way_write = 1'b1;
-                    way_state = LINE_I;
-                  end
-                  SNP_DATA: begin
-                    snoop_result.rsp = RSP_S_HIT_SE;
-                    way_write = (hit_state == LINE_E);
-                    way_state = LINE_S;
-                  end
-                  default: snoop_result.rsp = RSP_V_HIT_V;
-                endcase
-              end
-            endcase
+          end
+          if (snoop_array_data) begin
+            dop_valid = 1'b1;
+            dop.kind = DOP_SNOOP;
+            dop.way = hit_way;
           end
         end
 

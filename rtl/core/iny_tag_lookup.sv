@@ -13,10 +13,19 @@ module iny_tag_lookup
     /* verilator lint_off UNUSEDSIGNAL */
     input bank_op_t    s2_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input tag_row_t    s2_tag_row,
+    input tag_row_t    s2_tag_row,      // registered writes applied, S3 not yet
     input state_word_t s2_state_word,
     input logic        s2_tail_valid,
     input entry_t      s2_tail_entry,
+
+    // S3 op of the set and its decision, for the outcome selects
+    input logic        s3_same_set,
+    input way_t        s3_way,
+    input tag_t        s3_tag,
+    input logic        s3_way_write,
+    input line_state_e s3_way_state,
+    input logic        s3_tag_write,
+    input logic        s3_plru_touch,
 
     // tracker matches from the S1 lookups
     input logic                     rt_match_valid,
@@ -54,7 +63,6 @@ module iny_tag_lookup
     input logic      flush_hold,
 
     output lookup_t s3,
-    output logic    s3_tag_may_write,
     output logic    wt_new_now,        // the S3 allocation of this cycle is of the S2 line
     output logic    wt_new_last        // the one of the cycle before is
 );
@@ -66,11 +74,11 @@ module iny_tag_lookup
   logic s2_victim_valid;
   way_t s2_victim_way;
   line_state_e s2_victim_state;
-  tag_t s2_victim_tag;
+  line_addr_t s2_victim_line;
   logic s2_flush_valid;
   way_t s2_flush_way;
   line_state_e s2_flush_state;
-  tag_t s2_flush_tag;
+  line_addr_t s2_flush_line;
   logic s2_flush_more;
   way_t evict_way;
   line_state_e evict_state;
@@ -82,23 +90,33 @@ module iny_tag_lookup
   clean_policy_e policy;
 
   // COMPARE AND VICTIM
-  iny_tag_compare u_compare (
-      .tag         (tag_of(s2_op.line)),
-      .tag_row     (s2_tag_row),
-      .state_word  (s2_state_word),
-      .hit         (s2_hit),
-      .hit_way     (s2_hit_way),
-      .hit_state   (s2_hit_state),
-      .pending     (s2_pending),
-      .victim_valid(s2_victim_valid),
-      .victim_way  (s2_victim_way),
-      .victim_state(s2_victim_state),
-      .victim_tag  (s2_victim_tag),
-      .flush_valid (s2_flush_valid),
-      .flush_way   (s2_flush_way),
-      .flush_state (s2_flush_state),
-      .flush_tag   (s2_flush_tag),
-      .flush_more  (s2_flush_more)
+  iny_tag_outcome #(
+      .Bank(Bank)
+  ) u_outcome (
+      .set          (s2_op.set),
+      .tag          (tag_of(s2_op.line)),
+      .tag_row      (s2_tag_row),
+      .state_word   (s2_state_word),
+      .s3_same_set  (s3_same_set),
+      .s3_way       (s3_way),
+      .s3_tag       (s3_tag),
+      .s3_way_write (s3_way_write),
+      .s3_way_state (s3_way_state),
+      .s3_tag_write (s3_tag_write),
+      .s3_plru_touch(s3_plru_touch),
+      .hit          (s2_hit),
+      .hit_way      (s2_hit_way),
+      .hit_state    (s2_hit_state),
+      .pending      (s2_pending),
+      .victim_valid (s2_victim_valid),
+      .victim_way   (s2_victim_way),
+      .victim_state (s2_victim_state),
+      .victim_line  (s2_victim_line),
+      .flush_valid  (s2_flush_valid),
+      .flush_way    (s2_flush_way),
+      .flush_state  (s2_flush_state),
+      .flush_line   (s2_flush_line),
+      .flush_more   (s2_flush_more)
   );
 
   // At most one line leaves per op: the line a flush sweep op found, the line an uncached or flush write
@@ -107,7 +125,7 @@ module iny_tag_lookup
     if (s2_op.src == SRC_MAINT) begin
       evict_way   = s2_flush_way;
       evict_state = s2_flush_state;
-      evict_line  = line_of(bank_t'(Bank), s2_op.set, s2_flush_tag);
+      evict_line  = s2_flush_line;
     end else if (s2_hit) begin
       evict_way   = s2_hit_way;
       evict_state = s2_hit_state;
@@ -115,7 +133,7 @@ module iny_tag_lookup
     end else begin
       evict_way   = s2_victim_way;
       evict_state = s2_victim_state;
-      evict_line  = line_of(bank_t'(Bank), s2_op.set, s2_victim_tag);
+      evict_line  = s2_victim_line;
     end
   end
 
@@ -254,16 +272,6 @@ module iny_tag_lookup
 
   // S3 REGISTER
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3_tag_may_write <= 1'b0;
-    end else begin
-      s3_tag_may_write <= s2_valid && s2_op.src == SRC_PORT && (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) &&
-          !s2_hit && s2_op.alloc_enable;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s3.tag_row <= s2_tag_row;
     s3.hit <= s2_hit;
     s3.hit_way <= s2_hit_way;
     s3.hit_state <= s2_hit_state;

@@ -83,7 +83,6 @@ package iny_tag_pkg;
 
   // S2 lookup results registered for the S3 decision.
   typedef struct packed {
-    tag_row_t tag_row;
     logic hit;  // line in S, E or M
     way_t hit_way;
     line_state_e hit_state;

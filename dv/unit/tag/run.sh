@@ -65,7 +65,7 @@ srcs=(rtl/iny_pkg.sv rtl/if/*.sv rtl/mem/*.sv rtl/lib/*.sv)
 for f in rtl/core/iny_tag*.sv; do
   [ -f "$f" ] && [ "$f" != rtl/core/iny_tag_pkg.sv ] && srcs+=("$f")
 done
-for f in rtl/chk/iny_tag_chk.sv rtl/chk/iny_tag_flags_chk.sv rtl/chk/iny_fifo_chk.sv; do
+for f in rtl/chk/iny_tag_chk.sv rtl/chk/iny_tag_flags_chk.sv rtl/chk/iny_tag_outcome_chk.sv rtl/chk/iny_fifo_chk.sv; do
   [ -f "$f" ] && srcs+=("$f")
 done
 srcs+=(dv/unit/tag/tb_iny_tag.sv)

@@ -790,6 +790,16 @@ module tb_iny_tag;
         snp.op_valid[b] = 1'b0;
         snp.op[b] = '0;
       end
+      // the snoop offered from the next cycle, as the snoop unit announces it
+      begin
+        int next = snp.op_valid[b] ? 1 : 0;
+        snp.next_valid[b] = 1'b0;
+        snp.next_half[b]  = 1'b0;
+        if (running && snp_q[b].size() > next && snoops[snp_q[b][next]].not_before <= cycle + 1) begin
+          snp.next_valid[b] = 1'b1;
+          snp.next_half[b]  = set_of(snoops[snp_q[b][next]].op.line)[0];
+        end
+      end
     end
 
     // maintenance: the recovery sweep, the whole-cache flush one set at a time, idle CLFlush trackers
