@@ -203,7 +203,8 @@ elaboration fails if it does.
 Bank pipeline
 -------------
 
-Each bank takes one operation per cycle through four stages.
+Each bank takes one operation per cycle through four stages, and a write stage after S3 writes the tag and state
+arrays.
 
 S0, arbitration
   Snoops go first. A new snoop goes ahead of a snoop woken in the replay buffer, so a snoop that parked never
@@ -214,8 +215,15 @@ S0, arbitration
   install wait. Then come installs, replays of AXI operations, recovery sweep sets that still hold M lines,
   maintenance operations, and the port lanes round robin (a read and a write lane per port). An operation is not
   held because its set is in S1 to S3. Only maintenance operations and sweep sets keep the set-hazard stall. The
-  tag array is two one-port halves by set parity, and S0 issues no tag read to the half that S3 writes in that
-  cycle. Installs do not read tags.
+  tag array is two one-port halves by set parity, and S0 issues no tag read to the half that the write stage
+  writes in that cycle. Installs do not read tags.
+
+  A tag write blocks its half in the cycle its operation is in the write stage, four cycles after that operation
+  entered S0. A snoop that arrives behind four allocations of its half would therefore wait four cycles, one more
+  than the specification allows. ``iny_snp`` announces each snoop, with the tag half of its set, one cycle before
+  the bank sees it (``next_valid``, ``next_half``). S0 takes no AXI operation of that half in that cycle, nor while
+  the snoop is offered, so the snoop waits for at most the three allocations already in S1 to S3. Woken snoops need no announcement, because the install that wakes them is in the write stage
+  when they become ready and writes no tag.
 
 S0 credits
   An operation is issued only with a data-queue credit in hand. Each bank queue has eight entries, and two are held
@@ -240,11 +248,13 @@ S1, array read
 S2, compare
   The 16-way tag compare, the state of the hit way and the victim (first invalid way, else pseudo-LRU among ways not
   in P). The tracker lookups return their registered match here. A flush-class write that finds no line to send
-  asks for a CLFlush tracker.
+  asks for a CLFlush tracker. The compare reads the rows with every registered write applied, and the write of the
+  operation in S3 reaches it only through final selects (see `Same-set forwarding`_).
 
 S3, decision
-  One decision and all writes: the state word with a bit mask (state and LRU bits), the tag row only when a way is
-  allocated, tracker allocation, one data operation, a snoop result or a completion. The flags of the matched read
+  One decision: the state word with a bit mask (state and LRU bits), the tag row only when a way is allocated,
+  tracker allocation, one data operation, a snoop result or a completion. The array writes are registered into
+  the write stage. The flags of the matched read
   and write trackers are read in S2 and corrected in S3 (see `Tracker flags`_), and only the four CLFlush trackers
   are read live in S3. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
   from the match, and the operation replays at once.
@@ -266,12 +276,31 @@ S3, orphaned trackers
   buffer) and leaves the tag, the state and the tracker unchanged. The late GO then arrives as a normal install
   with the orphan flag, which writes the GO state and the data but forwards and completes nothing.
 
+W, write stage
+  Registers the state word, its mask, the tag row and the set that S3 decided, and drives the macro pins from
+  them in the next cycle. No net of the decision reaches a macro pin.
+
 Same-set forwarding
   Operations of one set follow each other one cycle apart, so an operation can read a row that an older one is
-  still to write. S3 keeps what it wrote (tag row, state word and pseudo-LRU bits) in a holding register for one
-  cycle. An operation in S1 or S2 whose set matches an older one in S2 or S3, or the one in the holding register,
-  takes that row in place of the array read. The youngest older writer wins. The holding register exists because the
-  operation in S0 reads the array on the same edge as the S3 write and gets the old row.
+  still to write. The write stage holds the whole new row (tag row, or state word with the pseudo-LRU bits), and a
+  holding register keeps it one more cycle, because the operation in S0 reads the arrays on the edge the write
+  stage writes them and gets the old row. The forwards are:
+
+  - S1 takes the holding register, then the write stage.
+  - S2 takes the write stage, then the recovery sweep of its set in S3, which depends only on registers.
+  - S2 takes every other S3 write through the outcome selects below.
+
+  The youngest older writer wins.
+
+  An S3 operation other than the recovery sweep changes at most one way of its set: the state of the install's
+  way, or of the evict way (the flush line, else the hit way, else the victim), the tag of that way at an
+  allocation, and the pseudo-LRU touch of that way. The way, the set match and S3's tag come from S3 registers.
+  ``iny_tag_outcome`` therefore works out the S2 compare from the rows alone for the other 15 ways, and for the
+  written way once for each class it can end in (invalid, present, pending) and each pseudo-LRU value (touched or
+  not), six victim choices in all. The decision then drives only the selects: whether the way was written and
+  with which state, whether the tag was written, and whether the way was touched. ``iny_tag_outcome_chk`` checks
+  every S2 result against a plain compare of the row with the S3 write merged in. Maintenance operations keep the
+  set-hazard stall, so the flush pick sees no S3 write of its set.
 
   S3 also forwards every tracker and replay change to younger operations of the same line in S1 and S2: a write
   tracker allocated (from a claim or from the victim register, with its index), a read tracker retired by its

@@ -1,5 +1,5 @@
--- Cycle model of one tag bank: one set of two ways, S0 arbitration, S1..S3 with same-set forwarding,
--- trackers, replay buffer and H2D Rsp apply.
+-- Cycle model of one tag bank: one set of two ways, S0 arbitration, S1..S3 and the write stage with same-set
+-- forwarding, trackers, replay buffer and H2D Rsp apply.
 
 const
   NRB: 2;                 -- replay buffer entries
@@ -12,7 +12,7 @@ const
   FIX_R4: true;           -- snoop cancels an unissued evict
   FIX_R4_CYCLE: true;     -- snoop S3 blocks issue and pull commit of its tracker
   FIX_R14: true;          -- read-tracker retire and replay-entry free forwarded
-  FIX_R15: true;          -- S3 writes held one cycle for the op read on their edge
+  FIX_R15: true;          -- write-stage writes held one cycle for the op read on their edge
   FIX_S2_ISSUE: true;     -- evict issue in the S2 cycle corrects the flags S2 read
   FIX_S2_LEFT: true;      -- data taken by the older snoop forwarded to the flags S2 read
   FIX_S2_GO: true;        -- GO applied in the S2 cycle corrects the flags S2 read
@@ -95,8 +95,13 @@ type
   end;
 
 var
-  ways: Row;
+  ways: Row;              -- the set as S3 has decided it
   plru: Way;              -- next victim
+  arr: Row;               -- the set in the arrays, written by the write stage
+  arrplru: Way;
+  wv: boolean;            -- write stage holds a row for the arrays
+  wrow: Row;
+  wplru: Way;
   s0: Stage;              -- picked in S0, empty between cycles
   s1: Stage;
   s2: Stage;
@@ -307,6 +312,11 @@ startstate
     ways[w].st := I;
   endfor;
   plru := 0;
+  arr := ways;
+  arrplru := 0;
+  wv := false;
+  undefine wrow;
+  wplru := 0;
   undefine s0;
   undefine s1;
   undefine s2;
@@ -476,9 +486,10 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
       if nk = NRD then s0.kind := RD; else s0.kind := WR; endif;
       s0.l := nl;
     endswitch;
+    -- The arrays are read on the edge that ends the cycle, before the write stage's row lands.
     if pick != 0 then
-      s0.row := ways;
-      s0.plru := plru;
+      s0.row := arr;
+      s0.plru := arrplru;
     endif;
 
     -- H2D RSP APPLY
@@ -716,11 +727,30 @@ ruleset nk: NewOp; nl: Line; iss: Issue; apc: 0..NAP do
     if !owt.busy & !oheld & !wtnew then held := true; endif;
 
     -- FORWARDING
-    -- Younger ops of the set take the row S3 wrote. The op read on this edge takes it from the held copy.
+    -- Younger ops of the set take the row S3 wrote: the op in S2 through the outcome selects, the ops in S1 and S0
+    -- from the write stage in their next stage. Without an S3 write, the op read on this edge gets the write
+    -- stage's row from the holding register.
     if wrote then
       if !isundefined(s2.kind) then s2.row := ways; s2.plru := plru; endif;
       if !isundefined(s1.kind) then s1.row := ways; s1.plru := plru; endif;
-      if FIX_R15 & pick != 0 then s0.row := ways; s0.plru := plru; endif;
+      if pick != 0 then s0.row := ways; s0.plru := plru; endif;
+    elsif FIX_R15 & wv & pick != 0 then
+      s0.row := wrow;
+      s0.plru := wplru;
+    endif;
+
+    -- WRITE STAGE
+    if wv then
+      arr := wrow;
+      arrplru := wplru;
+    endif;
+    wv := wrote;
+    if wrote then
+      wrow := ways;
+      wplru := plru;
+    else
+      undefine wrow;
+      wplru := 0;
     endif;
     -- Ops in S1 and S2 looked their trackers up before this decision. The op in S0 looks them up next cycle.
     if !isundefined(o3.kind) then

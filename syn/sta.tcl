@@ -22,7 +22,9 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -digits
 set named_paths {
   {snoop_response_pick {cells u_snp.u_rsp_age.*} {}}
   {link_state_to_tag_s3 {cells u_maint.recover_state*} {cells u_tag.g_bank*.u_bank.*}}
-  {tag_s2_compare_with_forwarding {} {cells {u_tag.g_bank*.u_bank.s3?* u_tag.g_bank*.u_bank.u_rows.s3?*}}}
+  {tag_s2_compare_with_forwarding {} {cells {u_tag.g_bank*.u_bank.s3?* u_tag.g_bank*.u_bank.u_arrays.s3_*}}}
+  {tag_s3_decision_to_s2_victim {cells u_tag.g_bank*.u_bank.u_flags.*} {cells {u_tag.g_bank*.u_bank.u_decide.evict_* u_tag.g_bank*.u_bank.u_decide.victim_*}}}
+  {tag_write_stage_to_state_macros {cells {u_tag.g_bank*.u_bank.u_arrays.w_* u_tag.g_bank*.u_bank.u_arrays.u_state.wr_*}} {pins u_tag.g_bank*.u_bank.u_arrays.u_state.*u_macro/w*_in*}}
   {axi_read_slot_next {cells u_axi_in_*.u_rd.slot_next*} {}}
   {write_tracker_retire_lanes {} {cells u_wb.u_retire.*}}
   {reorder_slot_to_macro_address {} {pins u_axi_in_*.u_rd.u_rob_data.*u_macro/*addr_in*}}

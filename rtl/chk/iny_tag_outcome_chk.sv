@@ -8,7 +8,7 @@ module iny_tag_outcome_chk
     input logic clk,
     input logic rst_n,
 
-    input logic        s2_valid,
+    input logic        s2_valid,       // an op that read its tag row, so not an install
     input set_t        s2_set,
     input tag_t        s2_tag,
     input tag_row_t    s2_tag_row,     // without the S3 write
@@ -94,6 +94,7 @@ module iny_tag_outcome_chk
   end
 
   // SELECTS EQUAL THE PLAIN COMPARE
+  // Installs read no tags and use none of these results.
   a_outcome_hit :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |->
       (hit == ref_hit) && (pending == ref_pending));
@@ -138,7 +139,7 @@ bind iny_tag_bank iny_tag_outcome_chk #(
 ) u_tag_outcome_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .s2_valid     (s2_valid),
+    .s2_valid     (s2_valid && s2_op.src != iny_tag_pkg::SRC_INSTALL),
     .s2_set       (s2_op.set),
     .s2_tag       (iny_pkg::tag_of(s2_op.line)),
     .s2_tag_row   (s2_tag_fwd),

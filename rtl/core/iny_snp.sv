@@ -33,6 +33,7 @@ module iny_snp
     logic     valid;
     snp_trk_t snp_trk;
     bank_t    bank;
+    logic     tag_half;  // tag-array half of the snoop's set
   } delay_t;
 
   typedef struct packed {
@@ -131,7 +132,7 @@ module iny_snp
     if (!fifo_rst_n) begin
       for (int s = 0; s < DelayStages; s++) delay[s] <= '0;
     end else begin
-      delay[0] <= '{accept_legal, free_idx, bank_of(h2d_req_addr)};
+      delay[0] <= '{accept_legal, free_idx, bank_of(h2d_req_addr), set_of(h2d_req_addr)[0]};
       for (int s = 1; s < DelayStages; s++) delay[s] <= delay[s-1];
     end
   end
@@ -143,18 +144,14 @@ module iny_snp
   // data is valid the cycle after the read and is then held, so the offer stays stable.
   op_fields_t accept_fields;
   bank_t      accept_bank;
-  trk_vec_t   tag_half;  // tag-array half of each tracker's set
 
   assign accept_fields = '{opcode: h2d_req_opcode, line: h2d_req_addr, uqid: h2d_req_uqid};
   assign accept_bank   = bank_of(h2d_req_addr);
 
-  always_ff @(posedge clk) begin
-    if (accept_legal) tag_half[free_idx] <= set_of(h2d_req_addr)[0];
-  end
-
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic       arrive;
     snp_trk_t   queue_head;
+    logic       queue_head_half;
     logic       queue_not_empty;
     logic       queue_push;
     logic       queue_pop;
@@ -179,14 +176,14 @@ module iny_snp
 
     iny_fifo #(
         .Depth(NumSnpTrk),
-        .Width(SnpTrkW)
+        .Width(SnpTrkW + 1)
     ) u_queue (
         .clk      (clk),
         .rst_n    (fifo_rst_n),
         .push     (queue_push),
-        .push_data(delay[DelayStages-1].snp_trk),
+        .push_data({delay[DelayStages-1].tag_half, delay[DelayStages-1].snp_trk}),
         .pop      (queue_pop),
-        .head     (queue_head),
+        .head     ({queue_head_half, queue_head}),
         .not_empty(queue_not_empty),
         // Each queue holds at most the snoop trackers, so it cannot overflow.
         /* verilator lint_off PINCONNECTEMPTY */
@@ -227,10 +224,10 @@ module iny_snp
 
     assign out_fields = fields_fresh ? rf_fields : fields_hold;
     assign snp.op_valid[b] = out_valid && link_active;
-    // The bank keeps the half of a snoop it is about to see free of new tag writes, which bounds the snoop's
-    // wait for the tag array.
-    assign snp.next_valid[b] = read && link_active;
-    assign snp.next_half[b] = tag_half[read_idx];
+    // The bank keeps the half of a snoop it may see next cycle free of new tag writes, which bounds the snoop's
+    // wait for the tag array. The announcement does not wait for this cycle's pop, to keep the bank's ready out of it.
+    assign snp.next_valid[b] = (queue_not_empty || arrive) && link_active;
+    assign snp.next_half[b] = queue_not_empty ? queue_head_half : delay[DelayStages-1].tag_half;
     assign snp.op[b] = '{out_idx, out_fields.opcode, out_fields.line, out_fields.uqid};
   end
 

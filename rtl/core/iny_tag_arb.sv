@@ -129,9 +129,9 @@ module iny_tag_arb
 
   // A tag write blocks its half one cycle, in the write stage, four cycles after its op entered S0. Ops that entered
   // in the four cycles before a snoop arrives could hold it for four cycles, so no AXI op enters the half of a snoop
-  // due next cycle. The ops already in flight then hold it for at most three.
+  // due next cycle, or of one that waits. The ops already in flight then hold it for at most three.
   function automatic logic snoop_half_due(logic parity);
-    return snoop_next_valid && (parity == snoop_next_half);
+    return (snoop_next_valid && (parity == snoop_next_half)) || (snoop_valid && (parity == snoop.line[BankW]));
   endfunction
 
   // ADMISSION

@@ -192,14 +192,14 @@
   // R15: SAME-SET OPS AROUND AN OWNERSHIP-WRITE HIT
   // Sixteen lines fill one set, and W, an E line, is the next pseudo-LRU victim after a read of every other line.
   // A full ownership write hits W (E to M, no tag write) while a read miss of another line of the set reaches S0
-  // from two cycles before to three cycles after it, one offset per round. The miss must not take W's way as a
+  // from two cycles before to four cycles after it, one offset per round. The miss must not take W's way as a
   // clean line, so W's data is kept: a read of W afterwards still hits M, and the model checks every victim.
   task automatic test_r15_own_write_victim();
     int b = 3;
     int set = 17;
     line_addr_t lines[$];
     line_state_e states[$];
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 7; round++) begin
       line_addr_t w;
       line_addr_t y;
       int wid;
@@ -679,7 +679,7 @@
 
   // R15: SNOOP AROUND AN OWNERSHIP-WRITE HIT
   // A full ownership write W hits line X in E and writes M with a masked state write and no tag write. A SnpInv of X
-  // reaches S0 from two cycles before to three after W, one offset per line. The answer follows the order the two
+  // reaches S0 from three cycles before to four after W, one offset per line. The answer follows the order the two
   // take in S0: RspIHitSE before W, then W misses and fills, and RspIFwdM after W, which leaves X invalid.
   task automatic test_r15_snoop_own_write();
     int b = 3;
@@ -719,7 +719,7 @@
       if (gap > 0 && state_of(x) != LINE_I)
         err($sformatf("r15 own write: %s is %s after the snoop, expected I", hex(x), state_of(x).name()));
     end
-    for (int gap = -2; gap <= 3; gap++) begin
+    for (int gap = -2; gap <= 4; gap++) begin
       if (gap != 0 && !seen.exists(gap))
         err($sformatf("r15 own write: no snoop reached S0 %0d cycles from W", gap));
     end
@@ -729,7 +729,7 @@
   // R15: READ AND SNOOP AROUND A SNOOP STATE CHANGE
   // Sixteen lines fill one set: X in E, Z in M and the rest in E. A SnpInv of X takes X's way to I with a masked
   // state write. Either a read miss of Y, a new line of the set, or a SnpData of Z reaches S0 from two cycles before
-  // to three after it, one offset per round. A read behind the snoop must take X's way, now the only invalid one,
+  // to four after it, one offset per round. A read behind the snoop must take X's way, now the only invalid one,
   // and a read ahead of it a pseudo-LRU victim. The SnpData must answer RspSFwdM and leave Z in S in every round, and
   // the SnpInv RspIHitSE unless the read took X first. The model checks every victim and answer.
   task automatic test_r15_snoop_change(bit second_snoop);
@@ -787,7 +787,7 @@
       if (state_of(x) != LINE_I && !(second_snoop == 1'b0 && gap < 0 && find_way(b, y) == x_way))
         err($sformatf("r15 snoop change: X is %s after SnpInv, expected I", state_of(x).name()));
     end
-    for (int gap = -2; gap <= 3; gap++) begin
+    for (int gap = -2; gap <= 4; gap++) begin
       if (gap != 0 && !seen.exists(gap))
         err($sformatf("r15 snoop change: the second op never reached S0 %0d cycles from the SnpInv", gap));
     end
@@ -1081,7 +1081,7 @@
   // S3 OUTCOMES FOLLOWED IN THE SAME SET
   // Op A of each S3 outcome (a miss taking an invalid, clean or dirty victim, a read hit, an ownership hit of E and
   // M, an upgrade of S, an install of each GO state, a snoop of each state change, an uncached write evicting a dirty
-  // or dropping a clean line) is followed by op B of the same set, whose S0 entry comes 1 to 4 cycles after A's. B is
+  // or dropping a clean line) is followed by op B of the same set, whose S0 entry comes 1 to 5 cycles after A's. B is
   // a read, an ownership, weak or strong write or a snoop, of A's line, of another line of the set or of a new one.
   // The model checks both decisions, pseudo-LRU victims exactly, and every line of the set is read afterwards.
   typedef enum int {
@@ -1263,7 +1263,7 @@
       for (int k = 0; k < 9; k++) begin
         follow_next_e bop = follow_next_e'(k);
         bit b_claims = bop inside {FB_STRONG_OTHER, FB_WEAK_NEW};
-        for (int d = 1; d <= 4; d++) begin
+        for (int d = 1; d <= 5; d++) begin
           int gap = -100;
           int late_a = 0;
           int late_b = 0;

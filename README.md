@@ -119,7 +119,7 @@ specification, and a snoop over it fails the test.
 | Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.6% in `mixed_bw` and 54.4% in `mixed_wr_200`. |
 | Snoop latency in `go_snoop_r3_2`: 75 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which now yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. A bank offers one complete fill at a time, picked round robin, so an install can come `10 + 5r` cycles after the fill's last message, `r` being the earlier complete fills of the bank still to install, as the specification now states, and the harness counts a fill as pending until then. Every snoop passes the bound of its class. The next change is an oldest-first install queue per bank in `iny_mshr`, not built. The mixed load meets both figures. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
-| Timing (`make synth`) | -557 ps worst setup slack and -85.8 ns in all on the full build, measured on the RTL before the S2 flag read. The write-tracker grant gave -1,107 ps, the entries held per bank -794 ps, and the registered retire pick -557 ps, the second attempt at this clock. Every path over -542 ps started at the S3 write-tracker index of a tag bank, which selected the matched tracker's flags 80-to-1; the S2 flag read of this release moves that select ahead of S3, and `make synth` has not run on it. The link state of `iny_maint` reaches the same S3 registers at -542 ps (`link_state_to_tag_s3`), so the shared end of these paths is the limit: the S3 decision of an operation, its state write forwarded into S2 of a younger operation of the set, that operation's victim choice and its S3 evict and victim registers. One net of it, the state write mask of one way driving the state macros, is unbuffered and takes about 565 ps. The next change lets S2 take the written way and the set match from S3 registers, so that only the new state, the LRU touch and the tag write come from the decision. |
+| Timing (`make synth`) | -557 ps worst setup slack and -85.8 ns in all on the full build, measured on the RTL before the S2 flag read. The write-tracker grant gave -1,107 ps, the entries held per bank -794 ps, and the registered retire pick -557 ps, the second attempt at this clock. Every path over -542 ps started at the S3 write-tracker index of a tag bank, which selected the matched tracker's flags 80-to-1; the S2 flag read of this release moves that select ahead of S3, and `make synth` has not run on it. The link state of `iny_maint` reaches the same S3 registers at -542 ps (`link_state_to_tag_s3`), so the shared end of these paths is the limit: the S3 decision of an operation, its state write forwarded into S2 of a younger operation of the set, that operation's victim choice and its S3 evict and victim registers. One net of it, the state write mask of one way driving the state macros, is unbuffered and takes about 565 ps. This release lets S2 take the written way and the set match from S3 registers and work out its compare and victim for every outcome of that way, so that only the new state, the LRU touch and the tag write select among the results, and moves the array writes into a write stage after S3. `make synth` has not run on it. |
 | `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried (macro cluster size and diameter, buffer distance, macro boundary weight) fixed it, so the second attempt was not run. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt and has not run on its changed RTL. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
 | Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls` | The Verilator model of the 256 KiB netlist (955,934 cells) needs about 22 KB per cell, about 21 GB before its C++ is compiled, and this 24 GB machine does not have it, so `make gls` refuses the build and fails without running `rw_one_line_1`. It needs a machine with at least 32 GB. The RTL with the `dv/gls` macro models passes `rw_one_line_1`, which checks the models but is no gate-level result. The gate-level harness runs without the bound checkers. |
@@ -129,7 +129,6 @@ specification, and a snoop over it fails the test.
 | Illegal Drop with timeouts off | A tracker given an illegal GO_WritePull_Drop is left as it was. With TIMEOUT_TICK 0 it then waits for a legal answer, a link-down or a reset, and so do operations of its line and an ordered write behind it (design review F15). |
 | Held write entries | Each bank keeps one write tracker for its victims, so at most 76 trackers serve writes while the victim registers are full, and every parked victim wakes on a refill while only one takes it. `weak_recall` follows a change of WEAK_WRITE_CAP, so rewriting the same value recalls nothing. |
 | R return on a complete burst | A burst of 2 to 16 lines waits for its last line before R starts, so its first beat comes later than before when its lines arrive spread out. No directed test drives the reuse of a long burst's slot by a short one (design review G1); assertions cover it. |
-| File size | `iny_tag_bank.sv` (666 lines) and `iny_tag_decide.sv` (616) are past the split guideline. |
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
