@@ -221,8 +221,9 @@ S0, arbitration
   A tag write blocks its half in the cycle its operation is in the write stage, four cycles after that operation
   entered S0. A snoop that arrives behind four allocations of its half would therefore wait four cycles, one more
   than the specification allows. ``iny_snp`` announces each snoop, with the tag half of its set, one cycle before
-  the bank sees it (``next_valid``, ``next_half``). S0 takes no AXI operation of that half in that cycle, nor while
-  the snoop is offered, so the snoop waits for at most the three allocations already in S1 to S3. Woken snoops need no announcement, because the install that wakes them is in the write stage
+  the bank sees it (``next_valid``, ``next_half``). S0 takes no AXI operation of that half in that cycle when every
+  operation in S1 to S3 may write that half (an AXI read or ownership write of the half, and in S3 a miss that may
+  allocate), nor while the snoop is offered, so the snoop waits for at most three cycles. Woken snoops need no announcement, because the install that wakes them is in the write stage
   when they become ready and writes no tag.
 
 S0 credits

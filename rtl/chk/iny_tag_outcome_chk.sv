@@ -26,6 +26,7 @@ module iny_tag_outcome_chk
     input logic        plru_write,
     input way_t        plru_way,
     input way_t        victim_way_s3,
+    input logic        tag_may_write,  // registered in S2, used by S0 for the snoop's tag half
 
     // results of the selects
     input logic        hit,
@@ -132,6 +133,9 @@ module iny_tag_outcome_chk
   a_tag_written_way :
   assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> victim_way_s3 == s3_way);
 
+  a_tag_write_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> tag_may_write);
+
 endmodule
 
 bind iny_tag_bank iny_tag_outcome_chk #(
@@ -155,6 +159,7 @@ bind iny_tag_bank iny_tag_outcome_chk #(
     .plru_write   (plru_write),
     .plru_way     (u_decide.plru_way),
     .victim_way_s3(s3.victim_way),
+    .tag_may_write(s3_tag_may_write),
     .hit          (u_lookup.s2_hit),
     .hit_way      (u_lookup.s2_hit_way),
     .hit_state    (u_lookup.s2_hit_state),

@@ -41,8 +41,9 @@ module iny_tag_arb
     input bank_op_t s2_op,
     input bank_op_t s3_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     w_tag_write,  // the write stage writes a tag row
+    input logic     w_tag_write,       // the write stage writes a tag row
     input logic     w_tag_half,
+    input logic     s3_tag_may_write,  // the op in S3 may write one
     input logic     dop_valid,
     input logic     dop_credit,
 
@@ -129,9 +130,19 @@ module iny_tag_arb
 
   // A tag write blocks its half one cycle, in the write stage, four cycles after its op entered S0. Ops that entered
   // in the four cycles before a snoop arrives could hold it for four cycles, so no AXI op enters the half of a snoop
-  // due next cycle, or of one that waits. The ops already in flight then hold it for at most three.
+  // due next cycle while every op in S1 to S3 may write that half, nor the half of a snoop that waits. The ops
+  // already in flight then hold the snoop for at most three cycles.
+  function automatic logic may_write_tag(logic stage_valid, op_src_e src, lop_kind_e kind, logic half, logic parity);
+    return stage_valid && (src == SRC_PORT) && (kind == LOP_READ || kind == LOP_WR_OWN) && (half == parity);
+  endfunction
+
   function automatic logic snoop_half_due(logic parity);
-    return (snoop_next_valid && (parity == snoop_next_half)) || (snoop_valid && (parity == snoop.line[BankW]));
+    logic run_of_writes;
+    run_of_writes = may_write_tag(s1_valid, s1_op.src, s1_op.kind, s1_op.set[0], parity) &&
+        may_write_tag(s2_valid, s2_op.src, s2_op.kind, s2_op.set[0], parity) && s3_tag_may_write &&
+        (s3_op.set[0] == parity);
+    return (snoop_next_valid && (parity == snoop_next_half) && run_of_writes) ||
+        (snoop_valid && (parity == snoop.line[BankW]));
   endfunction
 
   // ADMISSION

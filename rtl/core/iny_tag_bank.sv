@@ -150,6 +150,7 @@ module iny_tag_bank
   logic replay_free;
   logic w_tag_write;
   logic w_tag_half;
+  logic s3_tag_may_write;
 
   // S0 ARBITRATION
 
@@ -224,6 +225,7 @@ module iny_tag_bank
       .s3_op            (s3_op),
       .w_tag_write      (w_tag_write),
       .w_tag_half       (w_tag_half),
+      .s3_tag_may_write (s3_tag_may_write),
       .dop_valid        (dop_valid),
       .dop_credit       (dop_credit),
       .free_count       (free_count),
@@ -416,6 +418,7 @@ module iny_tag_bank
       .link_active     (link_active),
       .flush_hold      (flush_hold),
       .s3              (s3),
+      .s3_tag_may_write(s3_tag_may_write),
       .wt_new_now      (wt_new_now),
       .wt_new_last     (wt_new_last)
   );

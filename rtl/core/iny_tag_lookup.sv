@@ -63,6 +63,7 @@ module iny_tag_lookup
     input logic      flush_hold,
 
     output lookup_t s3,
+    output logic    s3_tag_may_write,  // the op in S3 may allocate a way and write its tag row
     output logic    wt_new_now,        // the S3 allocation of this cycle is of the S2 line
     output logic    wt_new_last        // the one of the cycle before is
 );
@@ -271,6 +272,15 @@ module iny_tag_lookup
   end
 
   // S3 REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_tag_may_write <= 1'b0;
+    end else begin
+      s3_tag_may_write <= s2_valid && s2_op.src == SRC_PORT && (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) &&
+          !s2_hit && s2_op.alloc_enable;
+    end
+  end
+
   always_ff @(posedge clk) begin
     s3.hit <= s2_hit;
     s3.hit_way <= s2_hit_way;

@@ -34,11 +34,13 @@ tests=(
   "r31_weak_stream 103"
   "r29_flush_held 104"
   "r30_idle_timeout 105"
+  "snoop_tag_half 106"
   "s3_follow_miss 111"
   "s3_follow_miss_dirty 117"
   "s3_follow_own 112"
   "s3_follow_strong 115"
   "s3_follow_install 113"
+  "s3_follow_install_clean 118"
   "s3_follow_snoop 114"
   "s3_follow_snoop_clean 116"
 )

@@ -262,6 +262,10 @@ module tb_iny_tag;
   bit release_owed[NumPorts][WbufDepth];
   int rob_next[NumPorts];
 
+  // snoops offered and announced by drive() in the cycle before
+  int snp_offered_id[NumBanks] = '{default: -1};
+  int snp_announced_id[NumBanks] = '{default: -1};
+
   // CACHE MODEL
   line_state_e cache_state[NumBanks][SetsPerBank][NumWays];
   line_addr_t cache_line[NumBanks][SetsPerBank][NumWays];
@@ -782,23 +786,28 @@ module tb_iny_tag;
     wt.weak_recall = weak_recall_now;
 
     // snoops
+    // As from the snoop unit, a snoop is offered only after it was announced in the cycle before, with the tag
+    // half of its set, and then until it is taken.
     for (int b = 0; b < NumBanks; b++) begin
-      if (running && snp_q[b].size() != 0 && snoops[snp_q[b][0]].not_before <= cycle) begin
+      int head = (snp_q[b].size() != 0) ? snp_q[b][0] : -1;
+      bit offer = running && head >= 0 && snoops[head].not_before <= cycle &&
+          (head == snp_offered_id[b] || head == snp_announced_id[b]);
+      int next = offer ? 1 : 0;
+      if (offer) begin
         snp.op_valid[b] = 1'b1;
-        snp.op[b] = snoops[snp_q[b][0]].op;
+        snp.op[b] = snoops[head].op;
       end else begin
         snp.op_valid[b] = 1'b0;
         snp.op[b] = '0;
       end
-      // the snoop offered from the next cycle, as the snoop unit announces it
-      begin
-        int next = snp.op_valid[b] ? 1 : 0;
-        snp.next_valid[b] = 1'b0;
-        snp.next_half[b]  = 1'b0;
-        if (running && snp_q[b].size() > next && snoops[snp_q[b][next]].not_before <= cycle + 1) begin
-          snp.next_valid[b] = 1'b1;
-          snp.next_half[b]  = set_of(snoops[snp_q[b][next]].op.line)[0];
-        end
+      snp_offered_id[b] = offer ? head : -1;
+      snp_announced_id[b] = -1;
+      snp.next_valid[b] = 1'b0;
+      snp.next_half[b] = 1'b0;
+      if (running && snp_q[b].size() > next && snoops[snp_q[b][next]].not_before <= cycle + 1) begin
+        snp_announced_id[b] = snp_q[b][next];
+        snp.next_valid[b] = 1'b1;
+        snp.next_half[b] = set_of(snoops[snp_q[b][next]].op.line)[0];
       end
     end
 

@@ -1250,8 +1250,8 @@
 
   // A miss writes its tag row, and S0 issues no tag read to that half in the cycle the write leaves, so no op of the
   // set enters exactly then. A write that claims the bank's write entry leaves it empty until the refill, so a second
-  // such write may not follow at every distance. Only these two rules excuse a distance, the first only when the offers
-  // were seen to straddle it.
+  // such write may not follow at every distance. Only these two rules excuse a distance, the first only when the
+  // offers were seen to straddle it.
   task automatic test_s3_follow(follow_first_e firsts[$]);
     plru_exact = 1'b1;
     go_lat_min = 4;
@@ -1288,6 +1288,44 @@
     plru_exact = 1'b0;
   endtask
 
+  // SNOOP BEHIND ALLOCATIONS OF ITS TAG HALF
+  // Four read misses of four even sets of one bank, each allocating a way, reach S0 on consecutive cycles from four
+  // ports, and a SnpInv of a cached line in a fifth even set is offered from the cycle after the last, or one to
+  // three cycles earlier. Each allocation writes the even tag half from the write stage, so the snoop may wait for
+  // the half, and the specification allows it three cycles of that. The snoop's S0 entry is checked against the
+  // cycle it was offered, and the bank's checker counts the waits as well.
+  task automatic test_snoop_tag_half();
+    int b = 2;
+    int seen = 0;
+    for (int k = 0; k < 8; k++) begin
+      line_addr_t target = line_of(bank_t'(b), set_t'(2 * (40 + k)), tag_t'('h900 + k));
+      line_addr_t lines[$];
+      line_state_e states[$];
+      int ids[4];
+      int sid;
+      int t;
+      int offer;
+      lines.push_back(target);
+      states.push_back(LINE_E);
+      establish(lines, states);
+      wait_quiet(2000, "snoop tag half setup");
+      t = cycle + 8;
+      for (int p = 0; p < 4; p++)
+        ids[p] = push_op(p, LOP_READ, line_of(bank_t'(b), set_t'(2 * (50 + 4 * k + p)), tag_t'('h980 + k)), 1'b0, t);
+      offer = t + 4 - (k % 4);
+      sid = push_snoop(SNP_INV, target, offer);
+      wait_answered(sid, 400);
+      wait_quiet(4000, "snoop tag half");
+      if (!snoops[sid].answered) continue;
+      if (snoops[sid].entry - offer > 3)
+        err($sformatf("snoop tag half: snoop offered at %0d entered S0 at %0d, more than three cycles later", offer,
+                      snoops[sid].entry));
+      if (snoops[sid].entry > offer) seen++;
+    end
+    if (seen == 0) err("snoop tag half: no snoop waited for its tag half");
+    else note_covered("snoop waits for its tag half");
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -1320,11 +1358,13 @@
       "r31_weak_stream": test_r31_weak_stream();
       "r29_flush_held": test_r29_flush_held();
       "r30_idle_timeout": test_r30_idle_timeout();
+      "snoop_tag_half": test_snoop_tag_half();
       "s3_follow_miss": test_s3_follow('{FA_MISS_INVALID, FA_MISS_CLEAN});
       "s3_follow_miss_dirty": test_s3_follow('{FA_MISS_DIRTY, FA_READ_HIT});
       "s3_follow_own": test_s3_follow('{FA_OWN_E, FA_OWN_M, FA_UPGRADE_S});
       "s3_follow_strong": test_s3_follow('{FA_STRONG_M, FA_STRONG_E});
-      "s3_follow_install": test_s3_follow('{FA_INSTALL_M, FA_INSTALL_E, FA_INSTALL_S, FA_INSTALL_I});
+      "s3_follow_install": test_s3_follow('{FA_INSTALL_M, FA_INSTALL_E});
+      "s3_follow_install_clean": test_s3_follow('{FA_INSTALL_S, FA_INSTALL_I});
       "s3_follow_snoop": test_s3_follow('{FA_SNP_INV_E, FA_SNP_DATA_M, FA_SNP_INV_M});
       "s3_follow_snoop_clean": test_s3_follow('{FA_SNP_DATA_E, FA_SNP_CUR});
       default: begin
