@@ -39,6 +39,7 @@ tests=(
   "s3_follow_miss_dirty 117"
   "s3_follow_own 112"
   "s3_follow_strong 115"
+  "s3_follow_strong_clean 119"
   "s3_follow_install 113"
   "s3_follow_install_clean 118"
   "s3_follow_snoop 114"

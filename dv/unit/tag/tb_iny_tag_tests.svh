@@ -1248,10 +1248,10 @@
     wait_quiet(4000, "s3 follow probe");
   endtask
 
-  // A miss writes its tag row, and S0 issues no tag read to that half in the cycle the write leaves, so no op of the
-  // set enters exactly then. A write that claims the bank's write entry leaves it empty until the refill, so a second
-  // such write may not follow at every distance. Only these two rules excuse a distance, the first only when the
-  // offers were seen to straddle it.
+  // A miss writes its tag row from the write stage, four cycles after its S0 entry, and S0 issues no tag read to that
+  // half then, so no op of the set enters at distance 4. A write that claims the bank's write entry waits for the
+  // refill, which comes after the refill of an entry that A claimed or took for its victim, so it may not follow A at
+  // every distance. Only these two rules excuse a distance, the first only when the offers were seen to straddle it.
   task automatic test_s3_follow(follow_first_e firsts[$]);
     plru_exact = 1'b1;
     go_lat_min = 4;
@@ -1270,14 +1270,14 @@
           int offset = d;
           bit below = 1'b0;
           bit above = 1'b0;
-          for (int tries = 0; tries < 5 && gap != d && !(a_tag && below && above); tries++) begin
+          for (int tries = 0; tries < 5 && gap != d && !(a_tag && d == 4 && below && above); tries++) begin
             follow_round_run(a, bop, offset, gap, late_a, late_b);
             if (gap > -100 && gap < d) below = 1'b1;
             if (gap > d) above = 1'b1;
             offset = d + late_a - late_b;
           end
           if (gap == d) note_covered($sformatf("%s then %s at %0d", a.name(), bop.name(), d));
-          else if ((a_tag && below && above) || (a_claims && b_claims))
+          else if ((a_tag && d == 4 && below && above) || ((a_claims || a_tag) && b_claims))
             note_covered($sformatf("%s then %s not issued %0d cycles apart", a.name(), bop.name(), d));
           else
             err($sformatf("s3 follow: %s then %s never entered %0d cycles apart (last %0d)", a.name(), bop.name(),
@@ -1362,7 +1362,8 @@
       "s3_follow_miss": test_s3_follow('{FA_MISS_INVALID, FA_MISS_CLEAN});
       "s3_follow_miss_dirty": test_s3_follow('{FA_MISS_DIRTY, FA_READ_HIT});
       "s3_follow_own": test_s3_follow('{FA_OWN_E, FA_OWN_M, FA_UPGRADE_S});
-      "s3_follow_strong": test_s3_follow('{FA_STRONG_M, FA_STRONG_E});
+      "s3_follow_strong": test_s3_follow('{FA_STRONG_M});
+      "s3_follow_strong_clean": test_s3_follow('{FA_STRONG_E});
       "s3_follow_install": test_s3_follow('{FA_INSTALL_M, FA_INSTALL_E});
       "s3_follow_install_clean": test_s3_follow('{FA_INSTALL_S, FA_INSTALL_I});
       "s3_follow_snoop": test_s3_follow('{FA_SNP_INV_E, FA_SNP_DATA_M, FA_SNP_INV_M});
