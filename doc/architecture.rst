@@ -221,10 +221,13 @@ S0, arbitration
   A tag write blocks its half in the cycle its operation is in the write stage, four cycles after that operation
   entered S0. A snoop that arrives behind four allocations of its half would therefore wait four cycles, one more
   than the specification allows. ``iny_snp`` announces each snoop, with the tag half of its set, one cycle before
-  the bank sees it (``next_valid``, ``next_half``). S0 takes no AXI operation of that half in that cycle when every
-  operation in S1 to S3 may write that half (an AXI read or ownership write of the half, and in S3 a miss that may
-  allocate), nor while the snoop is offered, so the snoop waits for at most three cycles. Woken snoops need no announcement, because the install that wakes them is in the write stage
-  when they become ready and writes no tag.
+  the bank sees it (``next_valid``, ``next_half``). When every operation in S1 to S3 may write that half (an AXI
+  read or ownership write of the half, and in S3 a miss that may allocate), S0 takes no port operation of that half
+  and no replayed AXI operation in that cycle. It also takes no port operation of the half of a snoop that is
+  offered and waits, so the snoop waits for at most three cycles. Replays are not held while a snoop waits, because
+  the snoop may wait for the replay entries they free, so a snoop that waits for a free replay entry can see a
+  replayed allocation of its half go first. ``iny_tag_chk`` counts the tag-half waits of every snoop. Woken snoops need no announcement, because the install that
+  wakes them is in the write stage when they become ready and writes no tag.
 
 S0 credits
   An operation is issued only with a data-queue credit in hand. Each bank queue has eight entries, and two are held

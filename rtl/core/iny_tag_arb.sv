@@ -130,20 +130,27 @@ module iny_tag_arb
 
   // A tag write blocks its half one cycle, in the write stage, four cycles after its op entered S0. Ops that entered
   // in the four cycles before a snoop arrives could hold it for four cycles, so no AXI op enters the half of a snoop
-  // due next cycle while every op in S1 to S3 may write that half, nor the half of a snoop that waits. The ops
-  // already in flight then hold the snoop for at most three cycles.
+  // due next cycle while every op in S1 to S3 may write that half, and no port op the half of a snoop that waits. The
+  // ops already in flight then hold the snoop for at most three cycles.
   function automatic logic may_write_tag(logic stage_valid, op_src_e src, lop_kind_e kind, logic half, logic parity);
     return stage_valid && (src == SRC_PORT) && (kind == LOP_READ || kind == LOP_WR_OWN) && (half == parity);
   endfunction
 
+  logic snoop_due;
+  logic replay_hold;
+
+  assign snoop_due = snoop_next_valid &&
+      may_write_tag(s1_valid, s1_op.src, s1_op.kind, s1_op.set[0], snoop_next_half) &&
+      may_write_tag(s2_valid, s2_op.src, s2_op.kind, s2_op.set[0], snoop_next_half) &&
+      s3_tag_may_write && (s3_op.set[0] == snoop_next_half);
+
   function automatic logic snoop_half_due(logic parity);
-    logic run_of_writes;
-    run_of_writes = may_write_tag(s1_valid, s1_op.src, s1_op.kind, s1_op.set[0], parity) &&
-        may_write_tag(s2_valid, s2_op.src, s2_op.kind, s2_op.set[0], parity) && s3_tag_may_write &&
-        (s3_op.set[0] == parity);
-    return (snoop_next_valid && (parity == snoop_next_half) && run_of_writes) ||
-        (snoop_valid && (parity == snoop.line[BankW]));
+    return (snoop_due && (parity == snoop_next_half)) || (snoop_valid && (parity == snoop.line[BankW]));
   endfunction
+
+  // Replays are held in both halves, which keeps the late replay pick out of this check. They are not held while a
+  // snoop waits, because the snoop may wait for the replay entries that they free.
+  assign replay_hold = snoop_due;
 
   // ADMISSION
   always_comb begin
@@ -216,8 +223,7 @@ module iny_tag_arb
   assign take_snoop = take_snoop_slot && snoop_ok && !woken_due;
   assign take_replay_snoop = take_snoop_slot && !take_snoop;
   assign take_install = install_ok && !take_snoop_slot;
-  assign take_replay = !take_snoop_slot && !take_install && pick_valid && !pick_snoop &&
-      !snoop_half_due(pick_op.line[BankW]);
+  assign take_replay = !take_snoop_slot && !take_install && pick_valid && !pick_snoop && !replay_hold;
   assign take_redo = !take_snoop_slot && !take_install && !take_replay && redo_ok;
   assign take_maint = !take_snoop_slot && !take_install && !take_replay && !take_redo && maint_ok;
   assign take_port = !take_snoop_slot && !take_install && !take_replay && !take_redo && !take_maint && (port_ok != '0);
