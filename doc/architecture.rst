@@ -268,7 +268,9 @@ S3, write-tracker entries
   that evict on the claimed index and parks on it. A miss whose victim leaves, a flush-class write whose line
   leaves and a whole-cache flush line take the entry of the bank's victim register, and replay (or, for the flush,
   come again) while it is empty. Every other outcome of a claiming operation returns the index, and the weak slot
-  unless a weak write's own tracker consumed it. Both are free in the next cycle. The decision reads only the
+  unless a weak write's own tracker consumed it. The index is free in the next cycle. The count of slots out
+  takes returned and consumed slots off one cycle later, from registers, so a returned slot can be granted again
+  two cycles after its return. The decision reads only the
   bank's own registers and the operation, never a grant or another bank, so up to four banks allocate in one
   cycle.
 

@@ -146,12 +146,15 @@ module iny_wb_alloc
   end
 
   // WEAK SLOTS
-  // Slots out and weak trackers busy are counted apart. A slot that its write consumes moves from
-  // one count to the other on the same edge, so the sum changes only by grants, returns and retires.
+  // Slots out and weak trackers busy are counted apart. The banks' returns and consumes come straight
+  // from their S3 decisions, so they leave slots_out a cycle late, from registers, to keep the decisions
+  // off the counter. A consumed slot is then counted in both for that cycle, and a returned one stays out
+  // a cycle longer, which only delays a grant.
   logic        [NumBanks-1:0] weak_eligible;
   logic                       weak_room;
   weak_count_t                consumed;
   weak_count_t                returned_slots;
+  weak_count_t                slots_back_q;  // returned and consumed in the cycle before
   logic        [    WrTrkW:0] cap_q;
 
   assign weak_room = (slots_out + weak_busy) < weak_count_t'(weak_write_cap);
@@ -169,15 +172,18 @@ module iny_wb_alloc
       .grant  (weak_grant)
   );
 
+  // A drop clears slots_out, so what the banks gave back in that cycle is not taken off again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slots_out <= '0;
-      weak_busy <= '0;
+      slots_out    <= '0;
+      slots_back_q <= '0;
+      weak_busy    <= '0;
     end else begin
+      slots_back_q <= held_drop ? '0 : returned_slots + consumed;
       if (held_drop) begin
         slots_out <= '0;
       end else begin
-        slots_out <= slots_out + weak_count_t'(weak_grant != '0) - returned_slots - consumed;
+        slots_out <= slots_out + weak_count_t'(weak_grant != '0) - slots_back_q;
       end
       weak_busy <= weak_busy + consumed - weak_count_t'(weak_retire[0]) - weak_count_t'(weak_retire[1]);
     end
