@@ -34,6 +34,16 @@ tests=(
   "r31_weak_stream 103"
   "r29_flush_held 104"
   "r30_idle_timeout 105"
+  "snoop_tag_half 106"
+  "s3_follow_miss 111"
+  "s3_follow_miss_dirty 117"
+  "s3_follow_own 112"
+  "s3_follow_strong 115"
+  "s3_follow_strong_clean 119"
+  "s3_follow_install 113"
+  "s3_follow_install_clean 118"
+  "s3_follow_snoop 114"
+  "s3_follow_snoop_clean 116"
 )
 
 passed=0
@@ -58,7 +68,7 @@ srcs=(rtl/iny_pkg.sv rtl/if/*.sv rtl/mem/*.sv rtl/lib/*.sv)
 for f in rtl/core/iny_tag*.sv; do
   [ -f "$f" ] && [ "$f" != rtl/core/iny_tag_pkg.sv ] && srcs+=("$f")
 done
-for f in rtl/chk/iny_tag_chk.sv rtl/chk/iny_tag_flags_chk.sv rtl/chk/iny_fifo_chk.sv; do
+for f in rtl/chk/iny_tag_chk.sv rtl/chk/iny_tag_flags_chk.sv rtl/chk/iny_tag_outcome_chk.sv rtl/chk/iny_fifo_chk.sv; do
   [ -f "$f" ] && srcs+=("$f")
 done
 srcs+=(dv/unit/tag/tb_iny_tag.sv)

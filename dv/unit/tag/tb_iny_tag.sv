@@ -262,9 +262,21 @@ module tb_iny_tag;
   bit release_owed[NumPorts][WbufDepth];
   int rob_next[NumPorts];
 
+  // snoops offered and announced by drive() in the cycle before
+  int snp_offered_id[NumBanks] = '{default: -1};
+  int snp_announced_id[NumBanks] = '{default: -1};
+
   // CACHE MODEL
   line_state_e cache_state[NumBanks][SetsPerBank][NumWays];
   line_addr_t cache_line[NumBanks][SetsPerBank][NumWays];
+
+  // PSEUDO-LRU MODEL
+  // One tree per set, heap-ordered, cleared by the recovery sweep. A touch points every node on the way's path
+  // away from it, and the victim walk follows a node's bit (1 is right) unless that side holds only P ways.
+  // Victims are checked against it only where plru_exact is set, because the sweep test keeps lines the tree
+  // model does not follow.
+  bit plru_model[NumBanks][SetsPerBank][NumWays-1];
+  bit plru_exact;
 
   // READ TRACKERS
   rt_rec_t rts[NumBanks][RdTrkPerBank];
@@ -414,6 +426,29 @@ module tb_iny_tag;
   endfunction
 
   // CACHE MODEL HELPERS
+  function automatic void plru_touch(int b, int set, int way);
+    int node = 0;
+    for (int level = WayW - 1; level >= 0; level--) begin
+      bit right = way[level];
+      plru_model[b][set][node] = !right;
+      node = 2 * node + 1 + int'(right);
+    end
+  endfunction
+
+  function automatic bit plru_open(int b, int set, int node);
+    if (node >= NumWays - 1) return cache_state[b][set][node-(NumWays-1)] != LINE_P;
+    return plru_open(b, set, 2 * node + 1) || plru_open(b, set, 2 * node + 2);
+  endfunction
+
+  function automatic int plru_victim(int b, int set);
+    int node = 0;
+    while (node < NumWays - 1) begin
+      bit right = plru_model[b][set][node] ? plru_open(b, set, 2 * node + 2) : !plru_open(b, set, 2 * node + 1);
+      node = 2 * node + 1 + int'(right);
+    end
+    return node - (NumWays - 1);
+  endfunction
+
   function automatic int find_way(int b, line_addr_t line);
     set_t set = set_of(line);
     for (int w = 0; w < NumWays; w++) begin
@@ -751,13 +786,28 @@ module tb_iny_tag;
     wt.weak_recall = weak_recall_now;
 
     // snoops
+    // As from the snoop unit, a snoop is offered only after it was announced in the cycle before, with the tag
+    // half of its set, and then until it is taken.
     for (int b = 0; b < NumBanks; b++) begin
-      if (running && snp_q[b].size() != 0 && snoops[snp_q[b][0]].not_before <= cycle) begin
+      int head = (snp_q[b].size() != 0) ? snp_q[b][0] : -1;
+      bit offer = running && head >= 0 && snoops[head].not_before <= cycle &&
+          (head == snp_offered_id[b] || head == snp_announced_id[b]);
+      int next = offer ? 1 : 0;
+      if (offer) begin
         snp.op_valid[b] = 1'b1;
-        snp.op[b] = snoops[snp_q[b][0]].op;
+        snp.op[b] = snoops[head].op;
       end else begin
         snp.op_valid[b] = 1'b0;
         snp.op[b] = '0;
+      end
+      snp_offered_id[b] = offer ? head : -1;
+      snp_announced_id[b] = -1;
+      snp.next_valid[b] = 1'b0;
+      snp.next_half[b] = 1'b0;
+      if (running && snp_q[b].size() > next && snoops[snp_q[b][next]].not_before <= cycle + 1) begin
+        snp_announced_id[b] = snp_q[b][next];
+        snp.next_valid[b] = 1'b1;
+        snp.next_half[b] = set_of(snoops[snp_q[b][next]].op.line)[0];
       end
     end
 
@@ -888,6 +938,11 @@ module tb_iny_tag;
           st.name(),
           lowest_invalid
           ));
+      ok = 1'b0;
+    end
+    if (plru_exact && lowest_invalid < 0 && way != plru_victim(b, set)) begin
+      err($sformatf("bank %0d set %0d: %s of %s took way %0d, the pseudo-LRU victim is way %0d", b, set, what,
+                    hex(line), way, plru_victim(b, set)));
       ok = 1'b0;
     end
     count_eviction(b, "victim");
@@ -1566,6 +1621,7 @@ module tb_iny_tag;
                 ));
           if (rav || wav || cv)
             err($sformatf("bank %0d: %s hit %s with tracker or completion outputs", b, what, st.name()));
+          plru_touch(b, set, way);
           note_covered("read hit");
         end else begin
           if (!rav) begin
@@ -1611,6 +1667,7 @@ module tb_iny_tag;
                 ));
           if (rav || wav) err($sformatf("bank %0d: %s hit with tracker outputs", b, what));
           cache_state[b][set][way] = LINE_M;
+          plru_touch(b, set, way);
           note_covered($sformatf("ownership hit %s", st.name()));
         end else begin
           if (!rav) begin
@@ -1626,6 +1683,7 @@ module tb_iny_tag;
             check_rd_alloc(b, id, ra, what);
             count_eviction(b, "ownership drop of S");
             cache_state[b][set][way] = LINE_P;
+            plru_touch(b, set, way);
             alloc_rt(b, c, ra);
             note_covered("ownership hit S");
           end else begin
@@ -1725,6 +1783,7 @@ module tb_iny_tag;
     if (wav) alloc_wt(b, c, wa);
     cache_state[b][set][way] = LINE_P;
     cache_line[b][set][way]  = ops[id].op.line;
+    plru_touch(b, set, way);
     alloc_rt(b, c, ra);
   endtask
 
@@ -1990,8 +2049,12 @@ module tb_iny_tag;
       end
       if (maint.op_ready[b] && !maint.op_valid[b]) err($sformatf("bank %0d: maintenance ready without valid", b));
       if (maint.op_valid[b] && maint.op_ready[b]) begin
-        if (flushing) flush_busy[b] = 1'b1;
-        else sweep_set[b]++;
+        if (flushing) begin
+          flush_busy[b] = 1'b1;
+        end else begin
+          for (int n = 0; n < NumWays - 1; n++) plru_model[b][maint.op[b].set][n] = 1'b0;
+          sweep_set[b]++;
+        end
       end
       if (maint.sweep_lost[b]) begin
         if (bank_of(maint.sweep_lost_line[b]) != bank_t'(b))
