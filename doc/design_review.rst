@@ -916,3 +916,61 @@ by a verifier who did not read the RTL.
      - low
      - The specification adds the cancel, which the design already did.
      - ``orphan_count_1``
+
+Tag write stage and S2 outcome selects
+--------------------------------------
+
+The full-build timing after the S2 flag read still failed by 684 ps on one chain: an input of a tag bank's S3
+decision, the decision, its state write mask (which also drove the state macro pins), the forward of the written
+row into S2 of the next operation of the set, and that operation's victim choice. S2 now works out its compare and
+victim choice from registers, once for each outcome the S3 operation can give the one way it may write, and the
+decision drives only the final selects. A write stage after S3 drives the macros from registers, and the holding
+register and the tag-half rule follow it. One reviewer read the requirements, the specification and the plan of
+the change and worked cases through it (rows K1 to K4). ``iny_tag_outcome_chk`` compares every S2 result with a
+plain compare of the row with the S3 write merged in, in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K1
+     - A tag write now blocks its half when its operation is in the write stage, one cycle later than before. A snoop
+       that arrives behind four allocations of its half waits four cycles for the half, one more than the snoop bound
+       of the specification allows.
+     - medium
+     - ``iny_snp`` announces each snoop with the tag half of its set one cycle before the bank sees it. When every
+       operation in S1 to S3 may write that half, S0 takes no port or replayed AXI operation of the half in that
+       cycle, and none of the half of a snoop that waits. A replayed allocation can still add a fourth cycle while a
+       snoop waits for a free replay entry, because the replays are what free it. No run has shown it.
+     - tag unit test ``snoop_tag_half``, assertion ``a_snoop_tag_wait``, the per-snoop bounds of
+       ``snoop_burst_set_1``, ``set_stream_1``, ``mixed_bw`` and ``rmw_snoop_lat_1``
+   * - K2
+     - The plan excused the recovery sweep, which clears several ways of a set in one S3, by the set-hazard stall.
+       That stall holds the sweep behind older operations but no younger one behind it, so an abort install one
+       cycle behind the sweep of its set would write back a row that still shows a cleared M line, and the line
+       would be counted in DIRTY_LOST twice.
+     - medium
+     - The sweep's S3 write depends only on registers, so it is applied to the S2 row from registers, ahead of the
+       outcome selects of the other operations.
+     - ``iny_tag_outcome_chk``, ``dirty_lost_sweep_1``, ``link_down_twice_1``, ``reset_mid_traffic_1``,
+       ``link_down_tracker_window_1``; no tag unit case, because the unit testbench drives no aborted install
+   * - K3
+     - With the write stage the holding register serves the operation four cycles behind the writer, where the
+       tests reached only three. A build whose holding register still took S3's write would pass them and lose an
+       ownership write's M state to a victim choice (R15).
+     - high
+     - The tag unit tests follow every S3 outcome at distances 1 to 5 against the testbench model with an exact
+       pseudo-LRU model, and the R15 tests reach four cycles after the write. The pipeline model removes the
+       holding register at its new place in its R15 copy, which still fails.
+     - tag unit tests ``s3_follow_*`` and the R15 tests, ``make rumur``
+   * - K4
+     - A CLFlush grant computed a cycle earlier would need the S2 request, which now follows the S3 decision through
+       the selects, to cross the four-bank arbiter in the same cycle.
+     - low
+     - The grant is left as it was, computed in S3 from the registered S2 requests.
+     - ``make synth`` (no named path); no tag unit case, because the unit testbench drives no flush operation
