@@ -26,11 +26,12 @@ and `doc/test_plan.rst` lists the tests. `sw/iny_dcoh_regs.h` has the register o
   ownership, weakly ordered, strong uncached and flush. Exclusive accesses complete with OKAY. Reads and writes leave
   a port through their own queue per bank. R returns in order per ID, and a burst of 2 to 16 lines starts on R once
   all its lines are in. B returns in order per ID.
-- A 1 MiB, 16-way cache in four hashed banks, each a four-stage pipeline with a split tag array, pseudo-LRU victims,
-  hit under miss, a 16-entry replay buffer and same-set forwarding, so operations of one set follow each other at
-  one per cycle.
+- A 1 MiB, 16-way cache in four hashed banks, each a four-stage pipeline with a write stage after it, a split tag
+  array, pseudo-LRU victims, hit under miss, a 16-entry replay buffer and same-set forwarding, so operations of one
+  set follow each other at one per cycle. S2 works out its compare and victim for every outcome of the way that S3
+  may write, and the S3 decision only selects among them.
 - 256 read trackers with RdAny or RdShared, RdOwn and RdOwnNoData, every GO state, GO-I and GO-Err, H2D Data and
-  GO in either order.
+  GO in either order. Each bank installs its complete fills in the order they became complete.
 - 80 write trackers for DirtyEvict, CleanEvict, CleanEvictNoData, WrInv, ItoMWr, WOWrInv and WOWrInvF, with every
   legal answer order, GO_ERR_WritePull, Bogus and the cancel of an evict not yet issued. Each bank holds a write
   entry and a victim entry ahead in its own registers, so no bank decision waits for a grant, and a write that needs
@@ -98,9 +99,9 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
 | Reads of one bank beside weak writes streamed into it at the cap | `make test`, `weak_stream_reads_1` | 0.944 lines per cycle | 0.922 from the specification's rates, PASS |
-| Synthesis of the full build at 425 MHz, slow corner, data pins, ideal clock: worst setup slack, total | `make synth` | -557 ps, -85.8 ns; 1,001,998 cells, 642,774 um2, 402 macros, 66 minutes, 14.3 GB peak | 0 ps, MISS |
+| Synthesis of the full build at 425 MHz, slow corner, data pins, ideal clock: worst setup slack, total | `make synth` (RTL of the tag write stage and the registered weak-slot count, without the install order, the replay marks and the error-log split) | -50.0 ps, -0.50 ns; 1,031,506 cells, 646,448 um2, 402 macros, 32 minutes, 15.6 GB peak | 0 ps, MISS |
 | Same, worst hold slack before clock tree synthesis | `make synth` | -65 ps | |
-| Named paths of `make synth`: snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` | +1,286 / -542 / +134 / +1,107 / +461 / +1,227 / +1,656 ps | 0 ps |
+| Named paths of `make synth`: snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same RTL) | +1,101 / +503 / +703 / +1,272 / +1,838 / +1,004 / +596 / +1,243 / +1,656 ps | 0 ps |
 | Unit layout, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` | 6,452 cells, +299 / +54, +617 / +2 ps, 0 DRC, 0 unrouted, 47 minutes | PASS |
 | Same | `make pnr`, `iny_axi_in_lanes` | 11,236 cells, +416 / +52, +669 / +1 ps, 0 DRC, 0 unrouted, 70 minutes, 4.6 GB | PASS |
 | Same | `make pnr`, `iny_wb_alloc` | 5,148 cells, +372 / +51, +654 / +1 ps, 0 DRC, 0 unrouted, 61 minutes, 3.2 GB | PASS |
@@ -120,7 +121,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.7% in `mixed_bw` and 54.5% in `mixed_wr_200`. |
 | Snoop latency in `go_snoop_r3_2`: 82 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. Each bank now installs its fills in the order they became complete, and that did not move the figure. Seeds 2 to 5 of the same command line give 82, 79, 73 and 81 cycles, against 75, 81, 83 and 79 with the round-robin pick before it. In the `+snoop_phases` trace of `go_snoop_r3_2` the 26 slowest snoops spend 60 cycles on average waiting at D2H Rsp for a waiting-class turn, 23 in the bank (the wait for H2D Data after the GO and the install included) and 5 before the bank, so the next change is the waiting-class turn at D2H Rsp, not the install order. Every snoop passes the bound of its class. The mixed load meets both figures, but the fast-class maximum of `mixed_bw` went from 10 to 12 cycles with the new order (seeds 2 to 4 give 10, 10 and 11). Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
-| Timing (`make synth`) | -557 ps worst setup slack and -85.8 ns in all on the full build, measured on the RTL before the S2 flag read. The write-tracker grant gave -1,107 ps, the entries held per bank -794 ps, and the registered retire pick -557 ps, the second attempt at this clock. Every path over -542 ps started at the S3 write-tracker index of a tag bank, which selected the matched tracker's flags 80-to-1; the S2 flag read of this release moves that select ahead of S3, and `make synth` has not run on it. The link state of `iny_maint` reaches the same S3 registers at -542 ps (`link_state_to_tag_s3`), so the shared end of these paths is the limit: the S3 decision of an operation, its state write forwarded into S2 of a younger operation of the set, that operation's victim choice and its S3 evict and victim registers. One net of it, the state write mask of one way driving the state macros, is unbuffered and takes about 565 ps. This release lets S2 take the written way and the set match from S3 registers and work out its compare and victim for every outcome of that way, so that only the new state, the LRU touch and the tag write select among the results, and moves the array writes into a write stage after S3. `make synth` has not run on it. |
+| Timing (`make synth`) | -50.0 ps worst setup slack and -0.50 ns in all on the full build, the best of the two attempts at 425 MHz with the tag write stage. The tag change removed the shared end of the earlier paths (the S3 decision, its state write forwarded into S2 and that operation's victim choice, -684 ps before it): the decision into the S2 victim registers now has +1,272 ps. The first attempt (tag change alone) failed by -63.7 ps on the count of weak slots out in `iny_wb_alloc`, which took the banks' S3 returns in the same cycle; the count now takes them a cycle later from registers. The second attempt fails on ten `head_filled` registers of `iny_axi_in_0.u_rd`: from a flop of the reorder-buffer head through an unbuffered inverter of 547 ps (one net of large fanout), a NOR of 270 ps and a chain of eight buffers, 2,330 ps to the register against 2,280 ps required. Every other endpoint has +2.4 ps or more. The measured RTL is that of the tag change and the weak-slot count alone; the install order, the replay marks and the error-log split joined it afterwards, and `make synth` has not run on the merged RTL. The next change is a duplicated register for that net in `iny_axi_in_rd`. |
 | `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried (macro cluster size and diameter, buffer distance, macro boundary weight) fixed it, so the second attempt was not run. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt and has not run on its changed RTL. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
 | Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls` | The Verilator model of the 256 KiB netlist (955,934 cells) needs about 22 KB per cell, about 21 GB before its C++ is compiled, and this 24 GB machine does not have it, so `make gls` refuses the build and fails without running `rw_one_line_1`. It needs a machine with at least 32 GB. The RTL with the `dv/gls` macro models passes `rw_one_line_1`, which checks the models but is no gate-level result. The gate-level harness runs without the bound checkers. |
