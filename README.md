@@ -121,7 +121,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.7% in `mixed_bw` and 54.5% in `mixed_wr_200`. |
 | Snoop latency in `go_snoop_r3_2`: 82 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. Each bank now installs its fills in the order they became complete, and that did not move the figure. Seeds 2 to 5 of the same command line give 82, 79, 73 and 81 cycles, against 75, 81, 83 and 79 with the round-robin pick before it. In the `+snoop_phases` trace of `go_snoop_r3_2` the 26 slowest snoops spend 60 cycles on average waiting at D2H Rsp for a waiting-class turn, 23 in the bank (the wait for H2D Data after the GO and the install included) and 5 before the bank, so the next change is the waiting-class turn at D2H Rsp, not the install order. Every snoop passes the bound of its class. The mixed load meets both figures, but the fast-class maximum of `mixed_bw` went from 10 to 12 cycles with the new order (seeds 2 to 4 give 10, 10 and 11). Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
-| Timing (`make synth`) | -50.0 ps worst setup slack and -0.50 ns in all on the full build, the best of the two attempts at 425 MHz with the tag write stage. The tag change removed the shared end of the earlier paths (the S3 decision, its state write forwarded into S2 and that operation's victim choice, -684 ps before it): the decision into the S2 victim registers now has +1,272 ps. The first attempt (tag change alone) failed by -63.7 ps on the count of weak slots out in `iny_wb_alloc`, which took the banks' S3 returns in the same cycle; the count now takes them a cycle later from registers. The second attempt fails on ten `head_filled` registers of `iny_axi_in_0.u_rd`: from a flop of the reorder-buffer head through an unbuffered inverter of 547 ps (one net of large fanout), a NOR of 270 ps and a chain of eight buffers, 2,330 ps to the register against 2,280 ps required. Every other endpoint has +2.4 ps or more. The measured RTL is that of the tag change and the weak-slot count alone; the install order, the replay marks and the error-log split joined it afterwards, and `make synth` has not run on the merged RTL. The next change is a duplicated register for that net in `iny_axi_in_rd`. |
+| Timing (`make synth`) | -50.0 ps worst setup slack and -0.50 ns in all on the full build, the best of the two attempts at 425 MHz with the tag write stage. The tag change removed the shared end of the earlier paths (the S3 decision, its state write forwarded into S2 and that operation's victim choice, -684 ps before it): the decision into the S2 victim registers now has +1,272 ps. The first attempt (tag change alone) failed by -63.7 ps on the count of weak slots out in `iny_wb_alloc`, which took the banks' S3 returns in the same cycle; the count now takes them a cycle later from registers. The second attempt fails on ten `head_filled` registers of `iny_axi_in_0.u_rd`: from a flop whose name synthesis dropped, through an inverter of 547 ps (one net of large fanout), a NOR of 270 ps and a chain of eight buffers, 2,330 ps to the register against 2,280 ps required. Every other endpoint has +2.4 ps or more. The measured RTL is that of the tag change and the weak-slot count alone; the install order, the replay marks and the error-log split joined it afterwards, and `make synth` has not run on the merged RTL. The next change is a duplicated register for that net in `iny_axi_in_rd`. |
 | `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried (macro cluster size and diameter, buffer distance, macro boundary weight) fixed it, so the second attempt was not run. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt and has not run on its changed RTL. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
 | Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls` | The Verilator model of the 256 KiB netlist (955,934 cells) needs about 22 KB per cell, about 21 GB before its C++ is compiled, and this 24 GB machine does not have it, so `make gls` refuses the build and fails without running `rw_one_line_1`. It needs a machine with at least 32 GB. The RTL with the `dv/gls` macro models passes `rw_one_line_1`, which checks the models but is no gate-level result. The gate-level harness runs without the bound checkers. |
