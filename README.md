@@ -85,16 +85,16 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 
 | measure | make target, test | result | target |
 | --- | --- | --- | --- |
-| Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.42 GB/s, 93.4% | 92%, PASS |
-| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 83.0% / 27.7% | 80%, PASS / MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.9% / 54.5% | 80%, PASS / MISS |
-| Snoop latency under the mixed load | `make test`, `mixed_bw` | 12 / 11 cycles | 16 / 64, PASS |
-| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 13 cycles | 16 / 64, PASS |
+| Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.37 GB/s, 93.3% | 92%, PASS |
+| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 82.5% / 27.8% | 80%, PASS / MISS |
+| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.8% / 54.4% | 80%, PASS / MISS |
+| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 14 cycles | 16 / 64, PASS |
+| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 15 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `make test`, `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
-| Same, snoops aimed at pending fills | `make test`, `snoop_fill_1` | 10 / 52 cycles | 16 / 64, PASS |
-| Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 12 / 33 cycles | 16 / 64, PASS |
-| Same, four ports at full rate on the lines of one set | `make test`, `set_stream_1` | 10 / 15 cycles | 16 / 64, PASS |
-| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 8 (4 snoops with no fill pending) / 82 cycles | 16 / 64, PASS / MISS |
+| Same, snoops aimed at pending fills | `make test`, `snoop_fill_1` | 9 / 57 cycles | 16 / 64, PASS |
+| Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 12 / 31 cycles | 16 / 64, PASS |
+| Same, four ports at full rate on the lines of one set | `make test`, `set_stream_1` | 9 / 17 cycles | 16 / 64, PASS |
+| Same, a GO and then a snoop of its line with H2D Rsp stalled | `make test`, `go_snoop_r3_2` | 7 (3 snoops with no fill pending) / 80 cycles | 16 / 64, PASS / MISS |
 | Hit burst into one port | `make test`, `hit_burst_1` | 1.000 lines per cycle | one line per cycle |
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
@@ -110,7 +110,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Line and branch coverage, cover points | `make coverage` | 99.3% (1,760 of 1,773), 99.0% (1,325 of 1,339), 63 cover points | 90%, all hit |
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 33 of 33 killed, none waived | |
-| Murphi models | `make rumur` | clean: 1,302,399 states (protocol), 1,539,223 (pipeline), 54,553 (liveness), every fix-off copy fails | |
+| Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
 | CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 37.4 minutes, 4,394 CPU-seconds (lint, test and elab 2,612, coverage 5, proofs beside them 871, mutant rows beside them 905), 315 passed, 0 failed, on the release before the 21 tests added in this one | 60 minutes, PASS |
 | CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 34.1 minutes, 4,762 CPU-seconds (lint, test and elab 2,946, coverage 6, proofs beside them 814, mutant rows beside them 994), 336 passed, 0 failed, run beside two unit layouts for its first 22 minutes and other builds; the release before ran alone in 15.0 minutes and 4,994 CPU-seconds | 30 minutes, not shown for this release |
 
@@ -119,7 +119,8 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | item | reason |
 | --- | --- |
 | Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.7% in `mixed_bw` and 54.5% in `mixed_wr_200`. |
-| Snoop latency in `go_snoop_r3_2`: 82 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. Each bank now installs its fills in the order they became complete, and that did not move the figure. Seeds 2 to 5 of the same command line give 82, 79, 73 and 81 cycles, against 75, 81, 83 and 79 with the round-robin pick before it. In the `+snoop_phases` trace of `go_snoop_r3_2` the 26 slowest snoops spend 60 cycles on average waiting at D2H Rsp for a waiting-class turn, 23 in the bank (the wait for H2D Data after the GO and the install included) and 5 before the bank, so the next change is the waiting-class turn at D2H Rsp, not the install order. Every snoop passes the bound of its class. The mixed load meets both figures, but the fast-class maximum of `mixed_bw` went from 10 to 12 cycles with the new order (seeds 2 to 4 give 10, 10 and 11). Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
+| Snoop latency in `go_snoop_r3_2`: 80 cycles at the 99.9th percentile of all snoops (target 64) | The test snoops lines at their GO with H2D Rsp stalled, so nearly every snoop parks on an install and is in the waiting class, which yields to new snoops in the bank and to fast responses at D2H Rsp, with a turn after 8 of them. Each bank now installs its fills in the order they became complete, the first attempt at this target, and that did not move the figure (75 cycles with the round-robin pick before it; seeds 3 to 5 of the same command line give 79, 73 and 81 with the order, against 81, 83 and 79 without). In the `+snoop_phases` trace the 26 slowest snoops spend about 60 cycles waiting at D2H Rsp for a waiting-class turn, 23 in the bank (the wait for H2D Data after the GO and the install included) and 5 before the bank, so the next attempt is the waiting-class turn at D2H Rsp. Every snoop passes the bound of its class. Tests that keep more snoops queued than the specification's arrival condition (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`) exceed 16 cycles with no fill pending while staying within their class bounds. |
+| Snoop figures of this release | Against the release before, with the tag write stage, the install order and the harness's new fill-pending window together: the 99.9th percentile of all snoops went from 52 to 57 cycles in `snoop_fill_1`, from 15 to 17 in `set_stream_1` and from 14 to 15 in `mixed_wr_200`, and the no-fill-pending maximum of `snoop_burst_set_1` from 11 to 12, all within their targets. The mixed-load H2D figure of `mixed_bw` went from 82.8% to 82.5%. The harness now counts a snoop as having a fill pending only when a GO of its line came before its D2H Rsp and the fill's install window was still open at its H2D Req, so the no-fill-pending figures are not measured as before. With the tag change alone more snoops parked in `snoop_fill_1` (61 against 54 in the waiting class); the cause was not found. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -50.0 ps worst setup slack and -0.50 ns in all on the full build, the best of the two attempts at 425 MHz with the tag write stage. The tag change removed the shared end of the earlier paths (the S3 decision, its state write forwarded into S2 and that operation's victim choice, -684 ps before it): the decision into the S2 victim registers now has +1,272 ps. The first attempt (tag change alone) failed by -63.7 ps on the count of weak slots out in `iny_wb_alloc`, which took the banks' S3 returns in the same cycle; the count now takes them a cycle later from registers. The second attempt fails on ten `head_filled` registers of `iny_axi_in_0.u_rd`: from a flop whose name synthesis dropped, through an inverter of 547 ps (one net of large fanout), a NOR of 270 ps and a chain of eight buffers, 2,330 ps to the register against 2,280 ps required. Every other endpoint has +2.4 ps or more. The measured RTL is that of the tag change and the weak-slot count alone; the install order, the replay marks and the error-log split joined it afterwards, and `make synth` has not run on the merged RTL. The next change is a duplicated register for that net in `iny_axi_in_rd`. |
 | `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried (macro cluster size and diameter, buffer distance, macro boundary weight) fixed it, so the second attempt was not run. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt and has not run on its changed RTL. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
@@ -134,6 +135,10 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
+| Tag-half wait of a snoop | A snoop waits at most three cycles for its tag half because S0 holds port and replayed AXI operations of the half while every operation in S1 to S3 may write it (design review K1). Replays are not held while a snoop waits for a free replay entry, because the replays free it, so one replayed allocation can add a fourth cycle there. No run has shown it. |
+| Tracker changes into the tag banks' S3 | The CLFlush retiring pick and `link_active` still reach S3 as shallow decodes of registers in `iny_clflush` and `iny_maint`, not from registers of their own. `link_state_to_tag_s3` has +503 ps. |
+| Fill-pending window of the harness | The harness counts every fill of a bank that completed in the same cycle as ahead, because its records keep no lane, which widens the window by up to 5 cycles a fill (10 while timeout installs are due). The end-of-run snoop model still times the window of a late fill on an orphaned tracker from its last message, where the specification starts it when S0 takes the timeout install, so it could report a snoop there as over its bound. |
+| Operations failed on an orphaned tracker | The scoreboard checks the rule only in the tests that read the TIMEOUT record back, and for an evict it requires at least one parked write of the line to fail, not each of them. An operation waiting for a free read tracker, the victim register or a CLFlush grant when its line's tracker is orphaned is not marked and decides at its own replay. |
 | Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The timeout answers of one tick go lowest bound CQID first, one at a time, alternating with retirements. |
 | Weak writes behind orphaned weak-write trackers | When every weak slot is held by an orphaned tracker whose host never answers, a weak write waits until a link-down or a raise of WEAK_WRITE_CAP (design review R26). The specification promises no timeout for an operation that holds no tracker. |
 | Scoreboard and link-downs | The scoreboard does not flag OKAY for an operation accepted before a link-down. `link_down_twice_1` checks it, and `tracker_window_link_1` for the operations that wait on an unanswered tracker. |
