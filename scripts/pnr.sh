@@ -46,6 +46,9 @@ for unit in $units; do
   # edit in syn/ never reaches a layout that is already running.
   mkdir -p "$config"
   cp syn/unit.mk syn/unit.sdc syn/canonicalize.tcl syn/asap7_macros.sv syn/unit_sta.tcl "$config/"
+  for floorplan in syn/"$unit".floorplan.mk syn/"$unit".macros.tcl; do
+    [ -f "$floorplan" ] && cp "$floorplan" "$config/"
+  done
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config/unit.mk" REPO_DIR="$repo" INY_UNIT="$unit"
         WORK_HOME="$work" NUM_CORES="$cores")
 

@@ -7,7 +7,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 HEADER = ["unit", "commit", "cells", "area um2", "macros", "WC setup ps", "WC hold ps", "BC setup ps",
-          "BC hold ps", "DRC", "unrouted", "minutes", "peak GB", "step", "result"]
+          "BC hold ps", "hold buffers", "DRC", "unrouted", "minutes", "peak GB", "step", "result"]
 
 
 def metrics(log_dir, step):
@@ -84,6 +84,17 @@ def peak_gigabytes(log_dir, flow_log):
     return f"{max(peaks) / 1024 / 1024:.1f}" if peaks else "-"
 
 
+def hold_buffers(log_dir):
+    """Hold buffers the resizer inserted in clock tree synthesis and after global routing."""
+    if not (log_dir / "4_1_cts.log").is_file():
+        return "-"
+    count = 0
+    for path in step_logs(log_dir):
+        for match in re.finditer(r"Inserted (\d+) hold buffers", path.read_text(errors="replace")):
+            count += int(match.group(1))
+    return str(count)
+
+
 def last_stage_figures(log_dir):
     """Cell count and WC slack estimates of the last step that wrote metrics."""
     cells, setup, hold = "-", "-", "-"
@@ -113,6 +124,7 @@ def unit_row(work, unit):
     minutes = f"{int(seconds) / 60:.0f}" if seconds != "-" else "-"
     peak = peak_gigabytes(log_dir, work / f"{unit}.flow.log") if log_dir.is_dir() else "-"
     step, running = stopped_step(log_dir) if log_dir.is_dir() else ("none", False)
+    holds = hold_buffers(log_dir) if log_dir.is_dir() else "-"
     try:
         final = metrics(log_dir, "6_report")
         route = metrics(log_dir, "5_2_route")
@@ -126,12 +138,12 @@ def unit_row(work, unit):
         cause = first_error([log_dir / f"{step}.tmp.log", log_dir / f"{step}.log", work / f"{unit}.flow.log"])
         if cause is None:
             cause = "still running or stopped without an error" if running or seconds == "-" else str(error)
-        return [unit, commit, cells, "-", "-", setup, hold, "-", "-", "-", "-", minutes, peak, step,
+        return [unit, commit, cells, "-", "-", setup, hold, "-", "-", holds, "-", "-", minutes, peak, step,
                 f"FAIL ({cause})"]
     ok = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in corner.values())
     return [unit, commit, str(cells), f"{area:.0f}", str(macros),
             f"{corner['WC'][0]:.0f}", f"{corner['WC'][1]:.0f}",
-            f"{corner['BC'][0]:.0f}", f"{corner['BC'][1]:.0f}",
+            f"{corner['BC'][0]:.0f}", f"{corner['BC'][1]:.0f}", holds,
             str(drc), str(unrouted), minutes, peak, "routed", "PASS" if ok else "FAIL"]
 
 

@@ -38,3 +38,6 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 30
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.50
+
+# A unit with RAM macros may have a floorplan of its own, with its reasons, in syn/<unit>.floorplan.mk.
+-include $(SYN_DIR)/$(INY_UNIT).floorplan.mk
