@@ -480,6 +480,16 @@ package iny_pkg;
     return tick && !link_abort && at_limit && !(go && data_done);
   endfunction
 
+  // One-hot vector over the read trackers of a bank to the tracker it selects.
+  function automatic rd_trk_t rd_trk_of_onehot(logic [RdTrkPerBank-1:0] onehot);
+    rd_trk_t idx;
+    idx = '0;
+    for (int index = 0; index < RdTrkPerBank; index++) begin
+      if (onehot[index]) idx |= rd_trk_t'(index);
+    end
+    return idx;
+  endfunction
+
   // One-hot grant over all AXI IDs to the ID it selects.
   function automatic axi_id_t id_of_grant(logic [(1<<AxiIdW)-1:0] grant);
     axi_id_t id;

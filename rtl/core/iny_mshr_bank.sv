@@ -85,15 +85,6 @@ module iny_mshr_bank
     logic       no_allocate;
   } trk_fields_t;
 
-  function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
-    rd_trk_t idx;
-    idx = '0;
-    for (int i = 0; i < NumTrk; i++) begin
-      if (onehot[i]) idx |= rd_trk_t'(i);
-    end
-    return idx;
-  endfunction
-
   // TRACKER STATE
   logic [NumTrk-1:0] busy_q;
   logic [NumTrk-1:0] go_q;
@@ -344,7 +335,7 @@ module iny_mshr_bank
   end
 
   always_ff @(posedge clk) begin
-    match_idx <= encode_onehot(line_hit);
+    match_idx <= rd_trk_of_onehot(line_hit);
   end
 
   // TRACKER FIELDS

@@ -41,15 +41,6 @@ module iny_mshr_pick
     return vector & ~(vector - 1'b1);
   endfunction
 
-  function automatic rd_trk_t encode_onehot(logic [NumTrk-1:0] onehot);
-    rd_trk_t idx;
-    idx = '0;
-    for (int i = 0; i < NumTrk; i++) begin
-      if (onehot[i]) idx |= rd_trk_t'(i);
-    end
-    return idx;
-  endfunction
-
   // FILL COMPLETION
   // A GO completes its fill when the data is in or arrives in the same cycle, and H2D Data only
   // after an earlier GO, so a tracker that gets both in one cycle enters the order once, on its GO
@@ -130,7 +121,7 @@ module iny_mshr_pick
   always_comb begin
     if (abort) begin
       normal_any = (abort_ready != '0);
-      normal_idx = encode_onehot(lowest_onehot(abort_ready));
+      normal_idx = rd_trk_of_onehot(lowest_onehot(abort_ready));
     end else begin
       normal_any = order_stored || fresh_any;
       normal_idx = order_stored ? order_head : fresh_idx;
@@ -150,7 +141,7 @@ module iny_mshr_pick
   assign timeout_ready = timeout_head_valid_q && !abort && err_slot_free;
   assign pick_timeout = timeout_ready && (timeout_next_q || !normal_any);
   assign install_pick = (pick_timeout || normal_any) && read_free;
-  assign install_pick_idx = pick_timeout ? encode_onehot(timeout_head_q) : normal_idx;
+  assign install_pick_idx = pick_timeout ? rd_trk_of_onehot(timeout_head_q) : normal_idx;
   assign order_pop = install_pick && !pick_timeout && !abort;
 
   // An abort before the timeout install went out answers the operation itself.
