@@ -123,7 +123,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Snoop figures of this release | Against the release before, with the tag write stage, the install order and the harness's new fill-pending window together: the 99.9th percentile of all snoops went from 52 to 57 cycles in `snoop_fill_1`, from 15 to 17 in `set_stream_1` and from 14 to 15 in `mixed_wr_200`, and the no-fill-pending maximum of `snoop_burst_set_1` from 11 to 12, all within their targets. The mixed-load H2D figure of `mixed_bw` went from 82.8% to 82.5%. The harness now counts a snoop as having a fill pending only when a GO of its line came before its D2H Rsp and the fill's install window was still open at its H2D Req, so the no-fill-pending figures are not measured as before. With the tag change alone more snoops parked in `snoop_fill_1` (61 against 54 in the waiting class); the cause was not found. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -50.0 ps worst setup slack and -0.50 ns in all on the full build, the best of the two attempts at 425 MHz with the tag write stage. The tag change removed the shared end of the earlier paths (the S3 decision, its state write forwarded into S2 and that operation's victim choice, -684 ps before it): the decision into the S2 victim registers now has +1,272 ps. The first attempt (tag change alone) failed by -63.7 ps on the count of weak slots out in `iny_wb_alloc`, which took the banks' S3 returns in the same cycle; the count now takes them a cycle later from registers. The second attempt fails on ten `head_filled` registers of `iny_axi_in_0.u_rd`: from a flop whose name synthesis dropped, through an inverter of 547 ps (one net of large fanout), a NOR of 270 ps and a chain of eight buffers, 2,330 ps to the register against 2,280 ps required. Every other endpoint has +2.4 ps or more. The measured RTL is that of the tag change and the weak-slot count alone; the install order, the replay marks and the error-log split joined it afterwards, and `make synth` has not run on the merged RTL. The next change is a duplicated register for that net in `iny_axi_in_rd`. |
-| `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried fixed it. It now has a floorplan of its own (`syn/iny_data_bank.floorplan.mk`, a 340 x 454 um die with its 12 RAMs in two facing columns and the logic between them), whose run stopped in global placement at the end of this release's window (55 minutes, congestion still 1.017), so the clock skew fix is not yet shown; that run counts as the second attempt only once it reaches an end. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt; the macro placer packed two RAMs 4 um apart with their pin edges facing, which leaves a slot without rows, and a 10 um macro halo cuts the largest detailed placement move from 38 to 20 um (placement only, on the RTL before this release). The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, not only those of port-fed registers. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
+| `make pnr` | Routed and passing at both corners: `iny_d2h_arb`, `iny_ord` (both on earlier RTL of their own that has not changed since), `iny_wb_alloc` and `iny_axi_in_lanes`. `iny_h2d_in` was killed for memory in detailed routing (11.4 GB peak) while a synthesis mapped beside it, which counts as no attempt. `iny_maint` and `iny_wb_entry` were still routing when this release was cut; an earlier `iny_maint` run was estimated at -57 ps WC setup on the APB read data after global routing. `iny_data_bank` failed clock tree synthesis on its first attempt (RSZ-0060), and the cause is the floorplan: the core is sized at 30% utilization with the macros counted, the macro placer puts its 12 RAMs along all four edges of a 321 um die, and the macro clock pins see 687 ps more clock latency than the registers, which leaves 5,928 endpoints failing hold at WC. No setting of the shared config that was tried fixed it. It now has a floorplan of its own (`syn/iny_data_bank.floorplan.mk`, a 340 x 454 um die with its 12 RAMs in two facing columns and the logic between them), whose run was stopped for time in global placement (55 minutes, congestion still 1.017), so the clock skew fix is not yet shown. `iny_mshr_bank` failed detailed placement (DPL-0036) on its first attempt; the macro placer packed two RAMs 4 um apart with their pin edges facing, which leaves a slot without rows, and a 10 um macro halo cuts the largest detailed placement move from 38 to 20 um (placement only, on the RTL before this release). The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, not only those of port-fed registers. `iny_wb_retire`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_lines`, `iny_snp`, `iny_tag_bank`, `iny_axi_in_rd` and `iny_axi_in_wr` have not run on this release. A detailed route of about 35,000 cells needs about 11 GB. |
 | Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls`, `make xreset` | Neither has run on the current RTL. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and was killed for memory twice beside the other builds of this release. With every cell replaced by its Liberty function the Verilator model takes about 7.8 KiB per cell, measured on the unit netlists of `iny_data_bank` (39,244 cells, 303 MB) and `iny_mshr_bank` (32,979 cells, 256 MB), so about 7.2 GB for the whole netlist, which has never been compiled. The cell check passed on those two netlists (54 cells), and a planted wrong AND and a planted inverted flop each failed it; over the library 191 of 192 cells match, and DFFASRHQNx1, which differs when set and reset release together and which no netlist seen uses, is refused by the replacement. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. |
