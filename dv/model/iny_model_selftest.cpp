@@ -1767,7 +1767,7 @@ int snoop_bound_checks() {
     expect(behind[0].wake == 416, "an older fill of the bank delays the install by 5");
     const std::vector<FillRecord> same = {fill(x, 100, 150, 400), fill(x + 0x100000, 100, 150, 400)};
     const auto beside = judge_snoops({snoop(x + 0x100000, 160, 446, d2h_rsp::RspIHitSE)}, same, clock);
-    expect(beside[0].wake == 410, "a fill whose last message came in the same cycle is not ahead");
+    expect(beside[0].wake == 415, "a fill whose last message came in the same cycle counts as ahead");
     const std::vector<FillRecord> installed = {fill(x, 100, 150, 400), fill(x + 0x100000, 100, 150, 411)};
     expect(judge_snoops({snoop(x + 0x100000, 160, 456, d2h_rsp::RspIHitSE)}, installed, clock)[0].wake == 421,
            "an older fill past its own latest install is no longer ahead");
@@ -1781,8 +1781,8 @@ int snoop_bound_checks() {
     const uint64_t beside = order.complete(1, 101, none);
     const uint64_t other = order.complete(2, 101, none);
     const uint64_t third = order.complete(1, 102, all);
-    expect(first == 110 && second == 116 && beside == 116 && other == 111,
-           "install windows of 10 + 5 r with r the older fills of the bank");
+    expect(first == 110 && second == 116 && beside == 121 && other == 111,
+           "install windows of 10 + 5 r with r the fills of the bank ahead, the same cycle's included");
     expect(third == 102 + 15 + 10 * 3, "15 + 10 r while timeout installs are due");
   }
   {
