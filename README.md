@@ -107,12 +107,12 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Same | `make pnr`, `iny_wb_alloc` | 5,148 cells, +372 / +51, +654 / +1 ps, 0 DRC, 0 unrouted, 61 minutes, 3.2 GB | PASS |
 | Same | `make pnr`, `iny_ord` (RTL unchanged since its run) | 19,184 cells, +764 / +47, +835 / +1 ps, 0 DRC, 0 unrouted | PASS |
 | 256 KiB netlist started from X: every control output known after reset (34 watched) | `make xreset` (netlist of the RTL before the registered retire pick, 956,180 cells) | PASS, Icarus compile 172 s and 9.8 GB, run 531 s | PASS |
-| Line and branch coverage, cover points | `make coverage` | 99.3% (1,760 of 1,773), 99.0% (1,325 of 1,339), 63 cover points | 90%, all hit |
+| Line and branch coverage, cover points | `make coverage` | 99.3% (1,829 of 1,842), 99.1% (1,395 of 1,408), 63 cover points | 90%, all hit |
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 33 of 33 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
-| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 37.4 minutes, 4,394 CPU-seconds (lint, test and elab 2,612, coverage 5, proofs beside them 871, mutant rows beside them 905), 315 passed, 0 failed, on the release before the 21 tests added in this one | 60 minutes, PASS |
-| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 34.1 minutes, 4,762 CPU-seconds (lint, test and elab 2,946, coverage 6, proofs beside them 814, mutant rows beside them 994), 336 passed, 0 failed, run beside two unit layouts for its first 22 minutes and other builds; the release before ran alone in 15.0 minutes and 4,994 CPU-seconds | 30 minutes, not shown for this release |
+| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 37.4 minutes, 4,394 CPU-seconds (lint, test and elab 2,612, coverage 5, proofs beside them 871, mutant rows beside them 905), 315 passed, 0 failed, measured two releases before this one, not repeated since | 60 minutes, PASS |
+| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 9.6 minutes, 3,726 CPU-seconds (lint, test and elab 2,566, coverage 3, proofs beside them 410, mutant rows beside them 745), 367 passed, 0 failed, run alone | 30 minutes, PASS |
 
 ## Known issues
 
