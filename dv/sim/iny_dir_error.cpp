@@ -899,31 +899,6 @@ bool body_ecc_count_once(Bench &b, Rng &) {
 // Four lines in each bank hold a double-bit error and four a single-bit error. After a lone read of a double-bit
 // line, the four ports read them at once, one bank each. Each read counts once in its class, and the record keeps
 // the lone read.
-namespace {
-
-bool inject_and_fill(Bench &b, uint64_t line, bool two_bits, uint32_t bit_a, uint32_t bit_b) {
-  HostModel &h = b.host;
-  csr_write(b, INY_REG_ECC_INJECT_BITS, bit_a << INY_ECC_INJECT_BIT_A_SHIFT | bit_b << INY_ECC_INJECT_BIT_B_SHIFT);
-  csr_write(b, INY_REG_ECC_INJECT_LOC,
-            static_cast<uint32_t>(line >> 2 & 0x3F) << INY_ECC_INJECT_SET_SHIFT |
-                static_cast<uint32_t>(bank_of(line)) << INY_ECC_INJECT_BANK_SHIFT);
-  csr_write(b, INY_REG_ECC_INJECT_CTRL,
-            INY_ECC_INJECT_ARM_MASK | (two_bits ? INY_ECC_INJECT_TWO_BITS_MASK : 0) | INY_ECC_INJECT_MATCH_LOC_MASK);
-  const size_t from = h.events.size();
-  b.engines[0]->push(read_burst(line, 0));
-  if (!b.run_until([&] {
-        return first_event(h, from, Link::H2dRsp, line, iny::h2d_rsp::GO) && first_event(h, from, Link::H2dData, line);
-      }, 4000, "the fill of an injected line"))
-    return false;
-  if (two_bits) b.scoreboard.poison_line(line, b.cycle());
-  if (!b.run_until([&] { return all_idle(b); }, 4000, "the read of an injected line")) return false;
-  if (csr_read(b, INY_REG_ECC_INJECT_CTRL) & INY_ECC_INJECT_ARM_MASK)
-    FAIL(b, "ECC_INJECT_CTRL.ARM still 1 after the fill of line 0x%llx", static_cast<unsigned long long>(line));
-  return !b.fatal();
-}
-
-}  // namespace
-
 bool body_ecc_four_banks(Bench &b, Rng &) {
   Frame f;
   begin(b, f, "ecc_four_banks", kTickEnd);
@@ -936,8 +911,8 @@ bool body_ecc_four_banks(Bench &b, Rng &) {
       const uint32_t word = static_cast<uint32_t>((bank + k) % 8);
       const uint64_t d = bank_line(0x34, bank, 20 + k, 0);
       const uint64_t s = bank_line(0x34, bank, 28 + k, 0);
-      if (!inject_and_fill(b, d, true, 64 * word + 3, 64 * word + 40)) return false;
-      if (!inject_and_fill(b, s, false, 64 * word + 17, 0)) return false;
+      if (!inject_fill(b, d, true, 64 * word + 3, 64 * word + 40)) return false;
+      if (!inject_fill(b, s, false, 64 * word + 17, 0)) return false;
       lines.push_back(d);
       lines.push_back(s);
       doubles.insert(d);
