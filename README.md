@@ -112,7 +112,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Deliberate test bugs | `make mutants` | 33 of 33 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
 | CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 37.4 minutes, 4,394 CPU-seconds (lint, test and elab 2,612, coverage 5, proofs beside them 871, mutant rows beside them 905), 315 passed, 0 failed, measured two releases before this one, not repeated since | 60 minutes, PASS |
-| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 9.6 minutes, 3,726 CPU-seconds (lint, test and elab 2,566, coverage 3, proofs beside them 410, mutant rows beside them 745), 367 passed, 0 failed, run alone | 30 minutes, PASS |
+| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 10.3 minutes, 3,858 CPU-seconds (lint, test and elab 2,743, coverage 4, proofs beside them 408, mutant rows beside them 701), 367 passed, 0 failed, run alone | 30 minutes, PASS |
 
 ## Known issues
 
