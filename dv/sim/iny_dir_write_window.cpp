@@ -174,34 +174,21 @@ const char *axi_kind_name(int kind) {
   return names[kind];
 }
 
-uint64_t partial_strobes(Rng &rng) {
-  uint64_t strb = rng.next();
-  strb &= ~(1ull << rng.below(64));
-  strb |= 1ull << rng.below(64);
-  return strb;
-}
-
-AxiBurst write_burst(Rng &rng, uint64_t line, uint8_t id, uint32_t cls, bool partial) {
-  AxiBurst burst = line_burst(rng, true, line, 1, id, static_cast<uint8_t>(cls));
-  if (partial) burst.beats[0].strb = partial_strobes(rng);
-  return burst;
-}
-
 AxiBurst probe_burst(Rng &rng, int kind, uint64_t line, uint8_t id) {
   namespace wc = iny::write_class;
   switch (kind) {
     case kRead:
       return read_burst(line, id);
     case kOwnPartial:
-      return write_burst(rng, line, id, wc::Ownership, true);
+      return write_of(rng, line, id, wc::Ownership, true);
     case kOwnFull:
-      return write_burst(rng, line, id, wc::Ownership, false);
+      return write_of(rng, line, id, wc::Ownership, false);
     case kStrongFull:
-      return write_burst(rng, line, id, wc::Strong, false);
+      return write_of(rng, line, id, wc::Strong, false);
     case kWeakPartial:
-      return write_burst(rng, line, id, wc::Weak, true);
+      return write_of(rng, line, id, wc::Weak, true);
     default:
-      return write_burst(rng, line, id, wc::Flush, false);
+      return write_of(rng, line, id, wc::Flush, false);
   }
 }
 
@@ -389,7 +376,7 @@ bool starve_credits(Bench &b, Sweep &w, Rng &rng, bool last_write) {
     lines.push_back(w.line(i % 4));
     const uint8_t id = static_cast<uint8_t>(i % 8);
     if (last_write && i == credits - 1)
-      b.engines[3]->push(write_burst(rng, lines.back(), id, iny::write_class::Strong, false));
+      b.engines[3]->push(write_of(rng, lines.back(), id, iny::write_class::Strong, false));
     else
       b.engines[3]->push(read_burst(lines.back(), id));
   }
@@ -437,7 +424,7 @@ bool prepare(Bench &b, Rng &rng, int kind, uint64_t x) {
   if (kind == kCleanEvictNoData) set_policy(b, cp::EvictNoData);
   AxiEngine &port = *b.engines[0];
   if (kind == kDirtyEvict)
-    port.push(write_burst(rng, x, 0, iny::write_class::Ownership, false));
+    port.push(write_of(rng, x, 0, iny::write_class::Ownership, false));
   else if (kind == kCleanEvict || kind == kCleanEvictNoData)
     port.push(read_burst(x, 0));
   else
@@ -451,18 +438,18 @@ AxiBurst trigger_burst(Rng &rng, int kind, uint64_t x, uint8_t id, int cls = -1)
   namespace wc = iny::write_class;
   switch (kind) {
     case kWrInv:
-      return write_burst(rng, x, id, wc::Strong, true);
+      return write_of(rng, x, id, wc::Strong, true);
     case kItoMWr:
-      return write_burst(rng, x, id, wc::Strong, false);
+      return write_of(rng, x, id, wc::Strong, false);
     case kWOWrInv:
-      return write_burst(rng, x, id, wc::Weak, true);
+      return write_of(rng, x, id, wc::Weak, true);
     case kWOWrInvF:
-      return write_burst(rng, x, id, wc::Weak, false);
+      return write_of(rng, x, id, wc::Weak, false);
     case kClflush:
-      return write_burst(rng, x, id, wc::Flush, false);
+      return write_of(rng, x, id, wc::Flush, false);
     default: {
       static const uint32_t classes[] = {wc::Strong, wc::Weak, wc::Flush};
-      return write_burst(rng, x, id, cls >= 0 ? static_cast<uint32_t>(cls) : classes[rng.below(3)], false);
+      return write_of(rng, x, id, cls >= 0 ? static_cast<uint32_t>(cls) : classes[rng.below(3)], false);
     }
   }
 }
@@ -528,7 +515,7 @@ bool issue_round(Bench &b, Sweep &w, Rng &rng, int kind, int lanes, const Stim &
   const bool companion_write = r.index % 2;
   AxiEngine &other = *b.engines[(r.port + 1) % kPorts];
   auto companion = [&] {
-    other.push(companion_write ? write_burst(rng, z, 9, iny::write_class::Flush, false) : read_burst(z, 9));
+    other.push(companion_write ? write_of(rng, z, 9, iny::write_class::Flush, false) : read_burst(z, 9));
     return wait_accept(b, w, r.ops_from, z, companion_write, "the companion request") && (b.run(kSettle), true);
   };
   if (lanes == kBehind && !companion()) return false;
@@ -770,8 +757,8 @@ void go_knobs(HostKnobs &k, int state) {
 }
 
 AxiBurst read_trigger(Rng &rng, int kind, uint64_t x, uint8_t id) {
-  if (kind == kRdOwn) return write_burst(rng, x, id, iny::write_class::Ownership, true);
-  if (kind == kRdOwnNoData) return write_burst(rng, x, id, iny::write_class::Ownership, false);
+  if (kind == kRdOwn) return write_of(rng, x, id, iny::write_class::Ownership, true);
+  if (kind == kRdOwnNoData) return write_of(rng, x, id, iny::write_class::Ownership, false);
   return read_burst(x, id);
 }
 
@@ -1171,7 +1158,7 @@ bool reuse_round(Bench &b, Sweep &w, Rng &rng, const ReuseCase &c, const Stim &s
   h.knobs.hold_follow = true;
   h.knobs.extcmp_first = c.extcmp_first ? 1.0 : 0.0;
   const AxiBurst trigger =
-      is_evict_kind(c.kind) ? write_burst(rng, r.x, 1, wc::Flush, false) : trigger_burst(rng, c.kind, r.x, 1);
+      is_evict_kind(c.kind) ? write_of(rng, r.x, 1, wc::Flush, false) : trigger_burst(rng, c.kind, r.x, 1);
   b.engines[r.port]->push(trigger);
   LinkEvent req;
   const int opcode = static_cast<int>(kind_opcode(c.kind));
@@ -1183,7 +1170,7 @@ bool reuse_round(Bench &b, Sweep &w, Rng &rng, const ReuseCase &c, const Stim &s
   // the other trackers, then the write that waits
   const size_t fill_from = h.events.size();
   for (int i = 0; i < kServing - 1; ++i)
-    b.engines[i % kPorts]->push(write_burst(rng, w.line(i / kPorts % 4), static_cast<uint8_t>(i % 8), wc::Strong,
+    b.engines[i % kPorts]->push(write_of(rng, w.line(i / kPorts % 4), static_cast<uint8_t>(i % 8), wc::Strong,
                                             false));
   auto issued = [&] {
     int n = 0;
@@ -1195,7 +1182,7 @@ bool reuse_round(Bench &b, Sweep &w, Rng &rng, const ReuseCase &c, const Stim &s
   b.run(kSettle);
   const bool same_bank = r.index % 2;
   const uint64_t y = w.line(same_bank ? bank_of(r.x) : (bank_of(r.x) + 1 + r.index / 2 % 3) % 4);
-  b.engines[r.axi_port == r.port ? (r.port + 1) % kPorts : r.port]->push(write_burst(rng, y, 7, wc::Strong, false));
+  b.engines[r.axi_port == r.port ? (r.port + 1) % kPorts : r.port]->push(write_of(rng, y, 7, wc::Strong, false));
   b.run(kSettle);
   if (c.second) {
     h.release_answer(r.x, b.cycle());
@@ -1471,7 +1458,7 @@ bool mark_round(Bench &b, Sweep &w, Rng &rng, int phase, int snoop_at, int probe
   plan.at(push, [&b, &r, first] { b.engines[r.port]->push(first); });
   for (int j = 1; j < kChain; ++j) {
     const uint32_t cls = classes[j % 3];
-    const AxiBurst parked = write_burst(rng, r.x, static_cast<uint8_t>(1 + j), cls, cls == iny::write_class::Weak);
+    const AxiBurst parked = write_of(rng, r.x, static_cast<uint8_t>(1 + j), cls, cls == iny::write_class::Weak);
     const int port = (r.port + 2 + j % 3) % kPorts;  // never the fresh operation's port
     plan.at(push + 4 + static_cast<uint64_t>(j), [&b, port, parked] { b.engines[port]->push(parked); });
   }
