@@ -637,8 +637,10 @@ As the H2D receiver the block has the following depths:
      - credit returned when
    * - H2D Req
      - 64
-     - the snoop tracker frees, after its D2H Rsp and any D2H Data have
-       transferred. This depends on D2H credits and has no fixed bound.
+     - the snoop tracker frees, once its D2H Rsp is valid on the port and
+       any data it read from the data array is valid on D2H Data. Data taken
+       from a write tracker's buffer is sent by that tracker and holds no
+       snoop tracker. This depends on D2H credits and has no fixed bound.
    * - H2D Rsp
      - 8
      - the message has been applied, at most 16 cycles after it transferred.
@@ -911,17 +913,18 @@ RdOwnNoData), then installs the line:
        if the data is poisoned). An ownership write is merged in and the line
        is installed in M.
    * - I
-     - The read returns the data with OKAY and the line is not cached.
+     - The read returns the data with OKAY, or SLVERR if it is poisoned, and
+       the line is not cached.
    * - Err
      - The read returns the data with SLVERR and the line is not cached. An
        ownership write completes with SLVERR. Class GO_ERR is logged.
 
-H2D Data with poison set is installed poisoned and logged (class
-POISON_RECEIVED). An AXI read of a poisoned line returns SLVERR, and a
-poisoned line leaves the block with ``d2h_data_poison`` set, on evict and on
-snoop data alike. A partial ownership write into a poisoned line completes
-with OKAY and the line stays poisoned. A full-line write replaces the line
-and clears the poison.
+H2D Data with poison set is logged (class POISON_RECEIVED) and, when the
+line is cached, installed poisoned. An AXI read of a poisoned line returns
+SLVERR, and a poisoned line leaves the block with ``d2h_data_poison`` set, on
+evict and on snoop data alike. A partial ownership write into a poisoned line
+completes with OKAY and the line stays poisoned. A full-line write replaces
+the line and clears the poison.
 
 Pulls and D2H Data
 ------------------
@@ -935,7 +938,8 @@ the tracker send its data once on D2H Data with these fields:
   data.
 - ``d2h_data_bogus`` follows the rule in `Bogus`_. It is 0 for every request
   other than DirtyEvict and CleanEvict.
-- ``d2h_data_poison`` is set when the data is poisoned.
+- ``d2h_data_poison`` is set when the data is poisoned. With
+  ``d2h_data_poison`` set the data is unspecified.
 
 GO_ERR_WritePull still sends the data. The write it belongs to completes with
 SLVERR, and class GO_ERR_WRITEPULL is logged. On a DirtyEvict nothing else
@@ -1052,9 +1056,9 @@ Data arrives or until link recovery.
 
 A snoop answer that forwards data sends one D2H Data message with the snoop's
 UQID, ``d2h_data_bogus`` 0, ``d2h_data_byte_en`` all ones and
-``d2h_data_poison`` set when the line is poisoned. The D2H Rsp is sent without
-waiting for that data or for any pull, and the D2H Rsp and D2H Data of one
-snoop may go out in either order. A snoop never waits on a GO_WritePull.
+``d2h_data_poison`` set when the line is poisoned, in which case the data is
+unspecified. The D2H Rsp is sent without waiting for that data or for any
+pull, and the D2H Rsp and D2H Data of one snoop may go out in either order. A snoop never waits on a GO_WritePull.
 
 Snoop latency
 -------------
@@ -1486,8 +1490,9 @@ Reset and link-down run one recovery sequence:
 1. The D2H queues are emptied. D2H valids drop, messages not yet transferred
    are discarded, and the D2H credit counters are cleared.
 2. Every tracker is aborted. AXI line operations in flight complete with
-   SLVERR. DirtyEvict data not yet sent is lost and counted once per line
-   (class DIRTY_LOST). Snoops in flight are dropped without an answer.
+   SLVERR. DirtyEvict data not yet sent, and the pull data not yet sent of
+   a strong or weak write that returned OKAY, is lost and counted once per
+   line (class DIRTY_LOST). Snoops in flight are dropped without an answer.
 3. The state array is swept to I. Each M line found is lost and counted
    the same way. The sweep takes about 256 cycles in the full build and 64
    in the 256 KiB build, and never more than 1024. After a link-down, each
@@ -1535,7 +1540,9 @@ When ``rst_n`` rises, recovery starts at step 3 and counts no lost lines,
 because the array holds nothing valid after a reset. With ``link_up`` held
 high through the reset no rising edge is seen, so a reset of the block alone
 needs the link layer to retrain (drop and raise ``link_up``). This keeps the
-host from sending on credits returned before the reset.
+host from sending on credits returned before the reset. A rise of
+``link_up`` counts only if ``link_up`` was sampled low in cycle R (the first
+cycle with ``rst_n`` high) or later, so a rise in cycle R is not an edge.
 
 Link-down
 ---------
@@ -1570,12 +1577,16 @@ block registers ``link_up`` once.
        registered, so cycle N+1 may still carry credits for messages
        accepted before N+1. The link layer discards them with its counters.
        From N+2 no H2D credit is returned until activation. A D2H
-       credit-return pulse in cycle N+1 or later is counted.
+       credit-return pulse in cycle N+1 or later is counted. A rising edge
+       of ``link_up`` from cycle N+1 on counts as seen after the sweep
+       began.
    * - end of the sweep in cycle E
      - E is the first cycle after the start of recovery in which an AXI
        ready is high, at most 1024 cycles after the sweep began (plus the M
        lines of the fullest bank after a link-down, see step 3). Every port
-       takes an AR and an AW that are waiting in cycle E.
+       takes an AR waiting in cycle E, and an AW waiting in cycle E unless
+       AWs it accepted earlier still wait for W beats. Such an AW is taken
+       after those beats.
    * - ``link_up`` high in cycle N, after the sweep began
      - The link becomes active in cycle A = N+1, or A = E when N+1 is
        earlier than E. A burst whose address handshake falls in cycles A-2
@@ -1865,7 +1876,7 @@ Register map
      - [7:0]
      - RW, 0
      - ``SET``. Set within the bank (the full build uses [7:0], the 256 KiB
-       build [5:0]).
+       build [5:0]). In the 256 KiB build SET[7:6] read 0 and ignore writes.
    * -
      -
      - [19:16]
@@ -1978,8 +1989,8 @@ Error classes
    * - 8
      - DIRTY_LOST
      - none
-     - An M line, or DirtyEvict data not yet sent, was discarded by
-       recovery. Counted once per line.
+     - An M line, or DirtyEvict data or the pull data of a completed write
+       not yet sent, was discarded by recovery. Counted once per line.
    * - 9
      - FLUSH_ERROR
      - none
@@ -2050,10 +2061,14 @@ The harness measures these targets in ``make test``:
      - target
    * - ``stream_rd``, four ports, 600 ns host latency, no snoops
      - at least 92% of 27.2 GB/s on H2D Data
-   * - ``mixed``, 60% read misses, 40% dirty evictions, 10% snoop rate
+   * - ``mixed``: every line operation is a miss that allocates a way, 60%
+       are reads and 40% are ownership writes, so that 40% of the
+       allocations evict an M line. The snoop rate is 10%, aimed at recently
+       used lines, and host answers are drawn from 200 to 900 ns.
      - at least 80% of line rate in each data direction
    * - snoop latency, from the H2D Req transfer to the first cycle its D2H
-       Rsp is valid, no fill pending
+       Rsp is valid, no fill pending, at most three snoops outstanding (see
+       `Snoop latency`_)
      - at most 16 cycles
    * - snoop latency under ``mixed``, 99.9th percentile
      - at most 64 cycles
