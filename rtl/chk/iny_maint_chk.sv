@@ -10,6 +10,7 @@ module iny_maint_chk
     input logic                     apb_pslverr,
     input logic                     ports_open,
     input logic                     link_active,
+    input logic                     link_up,
     input logic [     NumBanks-1:0] bank_swept,
     input logic [NumErrClasses-1:0] irq_status,
     input logic [NumErrClasses-1:0] irq_enable,
@@ -92,6 +93,29 @@ module iny_maint_chk
 
   a_active_after_open :
   assert property (@(posedge clk) disable iff (!rst_n) link_active |-> ports_open);
+
+  // LINK ACTIVATION
+  // A rise counts only after link_up was sampled low in the first cycle after reset or later, and only while
+  // link_up has stayed high since.
+  logic link_low_seen;
+  logic link_rise_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_low_seen  <= 1'b0;
+      link_rise_held <= 1'b0;
+    end else begin
+      link_low_seen  <= !link_up;
+      link_rise_held <= link_up && (link_rise_held || link_low_seen);
+    end
+  end
+
+  a_active_on_held_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_active ##1 link_active |-> $past(link_up && (link_rise_held || link_low_seen)));
+
+  a_active_needs_link :
+  assert property (@(posedge clk) disable iff (!rst_n) link_active |-> $past(link_up));
 
   a_open_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(ports_open) |-> &bank_swept);
@@ -198,6 +222,7 @@ bind iny_maint iny_maint_chk u_maint_chk (
     .apb_pslverr(apb_pslverr),
     .ports_open(csr.ports_open),
     .link_active(csr.link_active),
+    .link_up(link_up),
     .bank_swept(bank_swept),
     .irq_status(u_log.irq_status),
     .irq_enable(irq_enable),

@@ -221,7 +221,9 @@ module iny_maint
   recover_state_e recover_state;
   recover_state_e recover_state_next;
   logic link_up_q;  // previous sample for the edge, starts high
-  logic link_edge_seen;
+  logic link_edge_seen;  // rise seen during the sweep, link_up high since
+  logic link_rise;
+  logic link_edge_live;  // a rise that still counts this cycle
   logic link_down;
   logic [NumBanks-1:0][SweepW-1:0] sweep_set;
   logic [NumBanks-1:0] bank_swept;
@@ -235,6 +237,9 @@ module iny_maint
     end
   end
   assign sweep_done   = &bank_swept;
+
+  assign link_rise = link_up && !link_up_q;
+  assign link_edge_live = link_up && (link_edge_seen || !link_up_q);
 
   // Every read, write and CLFlush tracker is aborted while the link is down. The ports stay
   // closed until the last one has retired, so no new operation meets an aborted line.
@@ -276,19 +281,16 @@ module iny_maint
       end
 
       recover_state <= recover_state_next;
-      unique case (recover_state)
-        RECOVER_SWEEP: begin
-          if (link_up && !link_up_q) link_edge_seen <= 1'b1;
-        end
-        RECOVER_ACTIVE: begin
-          // Link-down restarts the sweep and waits for the next rising edge.
-          if (!link_up) begin
-            link_edge_seen <= 1'b0;
-            sweep_set <= '0;
-          end
-        end
-        default: ;
-      endcase
+
+      // A rise seen during the sweep counts while link_up stays high, and a low sample drops it in every state.
+      if (!link_up) begin
+        link_edge_seen <= 1'b0;
+      end else if (recover_state == RECOVER_SWEEP && !link_up_q) begin
+        link_edge_seen <= 1'b1;
+      end
+
+      // Link-down restarts the sweep and waits for the next rising edge.
+      if (recover_state == RECOVER_ACTIVE && !link_up) sweep_set <= '0;
     end
   end
 
@@ -297,11 +299,11 @@ module iny_maint
     unique case (recover_state)
       RECOVER_SWEEP: begin
         if (recover_done) begin
-          recover_state_next = (link_edge_seen || (link_up && !link_up_q)) ? RECOVER_ACTIVE : RECOVER_WAIT_LINK;
+          recover_state_next = link_edge_live ? RECOVER_ACTIVE : RECOVER_WAIT_LINK;
         end
       end
       RECOVER_WAIT_LINK: begin
-        if (link_up && !link_up_q) recover_state_next = RECOVER_ACTIVE;
+        if (link_rise) recover_state_next = RECOVER_ACTIVE;
       end
       RECOVER_ACTIVE: begin
         if (!link_up) recover_state_next = RECOVER_SWEEP;
