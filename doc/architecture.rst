@@ -242,9 +242,10 @@ S0 write entries
   issued only while the bank's write register holds an entry, and a weak write only while the bank also holds a
   weak slot. Issue claims both: the register empties on that edge, and the index and slot travel with the
   operation to S3. A woken write passes the same check. Otherwise the write waits at the head of its lane, where
-  it stops only the writes behind it, and it never parks for an entry or a slot. The operation also carries the
-  ``ALLOC_EN`` it saw in S0, so S2 and S3 decide on the value the claim was made with. Operations that are to fail
-  (link down, accepted before activation) claim nothing.
+  it stops only the writes behind it, and it never parks for an entry or a slot. An ownership write claims on the
+  ``ALLOC_EN`` of its S0 cycle, which a register write can change before its S3. One that holds a claim and finds
+  allocation on in S3 gives the entry back, and one that finds allocation off without a claim replays and claims on
+  its next pass. Operations that are to fail (link down, accepted before activation) claim nothing.
 
 S1, array read
   The tag row and the state word of the set come out of the arrays, read on the clock edge that ends S0. The line
@@ -254,13 +255,16 @@ S1, array read
 S2, compare
   The 16-way tag compare, the state of the hit way and the victim (first invalid way, else pseudo-LRU among ways not
   in P). The tracker lookups return their registered match here. A flush-class write that finds no line to send
-  asks for a CLFlush tracker. The compare reads the rows with every registered write applied, and the write of the
-  operation in S3 reaches it only through final selects (see `Same-set forwarding`_).
+  asks for a CLFlush tracker, under the clean victim policy of its S2 cycle. When S3 sees another policy, the grant
+  goes unused or the write waits in the replay buffer for a free tracker. The compare reads the rows with every
+  registered write applied, and the write of the operation in S3 reaches it only through final selects (see
+  `Same-set forwarding`_).
 
 S3, decision
   One decision: the state word with a bit mask (state and LRU bits), the tag row only when a way is allocated,
   tracker allocation, one data operation, a snoop result or a completion. The array writes are registered into
-  the write stage. The flags of the matched read
+  the write stage. Every ``CTRL`` field the decision uses is read from the register in the S3 cycle, so a decision
+  follows either the old or the new value of a register write, never a mix. The flags of the matched read
   and write trackers are read in S2 and corrected in S3 (see `Tracker flags`_), and only the four CLFlush trackers
   are read live in S3. A write or CLFlush tracker that retired while the operation was in S1, S2 or S3 is dropped
   from the match, and the operation replays at once.

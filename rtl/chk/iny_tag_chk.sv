@@ -70,6 +70,8 @@ module iny_tag_chk
     input logic    victim_take,
     input logic    return_valid,
     input logic    claim_missing,
+    input logic    s3_own_write,      // the op in S3 is an ownership write
+    input logic    alloc_enable,      // CTRL.ALLOC_EN as the bank sees it
     input logic    weak_want,
     input logic    write_want,
     input logic    weak_grant,
@@ -219,9 +221,11 @@ module iny_tag_chk
   a_return_claimed :
   assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> s3_claim && !(wt_alloc_valid && s3_use_claim));
 
-  // A write that needs its own tracker reaches S3 with its claim, unless it was issued while the link was down.
+  // A write that needs its own tracker reaches S3 with its claim, unless it was issued while the link was down or
+  // is an ownership write issued while allocation was still on.
   a_write_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_missing |-> $past(!link_active, 3));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_missing |-> $past(!link_active, 3) || (s3_own_write && $past(alloc_enable, 3)));
 
   // SNOOP CLASSES
   // A new snoop goes ahead of a woken one until the woken snoops are due.
@@ -467,6 +471,8 @@ bind iny_tag_bank iny_tag_chk u_tag_chk (
     .victim_take(victim_take),
     .return_valid(s3_return),
     .claim_missing(claim_missing),
+    .s3_own_write(s3_op.kind == iny_pkg::LOP_WR_OWN),
+    .alloc_enable(ctrl.alloc_enable),
     .weak_want(wt_weak_want),
     .write_want(wt_write_want),
     .weak_grant(wt_weak_grant),

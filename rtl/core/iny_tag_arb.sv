@@ -325,14 +325,13 @@ module iny_tag_arb
     maint_bank_op.mop = take_redo ? MOP_INVALIDATE : maint.kind;
   end
 
-  // The claim rides with the op to S3, which allocates with it or gives it back.
+  // The claim rides with the op to S3, which allocates with it or gives it back. ALLOC_EN may change before S3.
   always_comb begin
     s0_op = port_pick_op;
     if (take_snoop) s0_op = snoop_op;
     else if (take_replay_snoop || take_replay) s0_op = pick_op;
     else if (take_install) s0_op = install_op;
     else if (take_redo || take_maint) s0_op = maint_bank_op;
-    s0_op.alloc_enable = alloc_enable;
     s0_op.claim = (take_port || take_replay) && link_active && !s0_op.inactive &&
         uncached_write(s0_op.kind, alloc_enable);
     s0_op.claim_idx = write_entry_idx;

@@ -518,7 +518,6 @@ module iny_tag_bank
       .clf_gnt           (clf_gnt),
       .ctrl              (ctrl),
       .link_active       (link_active),
-      .alloc_enable      (s3.alloc_enable),
       .flush_hold        (flush_hold),
       .state_write       (state_write),
       .state_mask        (state_mask),

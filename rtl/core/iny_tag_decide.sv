@@ -61,7 +61,6 @@ module iny_tag_decide
     input csr_ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic link_active,
-    input logic alloc_enable,  // as seen by this op in S2
     input logic flush_hold,
 
     // array writes
@@ -141,6 +140,7 @@ module iny_tag_decide
   logic clear_set;
 
   // CLEAN VICTIM POLICY
+  // Every CTRL field is read in the decision cycle, so one decision follows one register value.
   assign policy = (ctrl.clean_policy == CLEAN_EVICT_NO_DATA || ctrl.clean_policy == CLEAN_EVICT) ?
       ctrl.clean_policy : CLEAN_SILENT;
 
@@ -159,7 +159,7 @@ module iny_tag_decide
 
   // With allocation disabled an ownership write that would need a fill goes out as a strong write.
   assign hit_owned = hit && (hit_state == LINE_M || hit_state == LINE_E);
-  assign own_as_strong = (op.kind == LOP_WR_OWN) && !alloc_enable && !hit_owned;
+  assign own_as_strong = (op.kind == LOP_WR_OWN) && !ctrl.alloc_enable && !hit_owned;
   assign strong_class = (op.kind == LOP_WR_STRONG) || own_as_strong;
   assign uncached_class = (op.kind == LOP_WR_WEAK) || strong_class;
 
@@ -334,7 +334,7 @@ module iny_tag_decide
             dop.way = hit_way;
             cmpl_valid = 1'b1;
 
-          end else if (op.kind == LOP_WR_OWN && hit && alloc_enable) begin
+          end else if (op.kind == LOP_WR_OWN && hit && ctrl.alloc_enable) begin
             // Upgrade of an S copy: the way goes to P and keeps its tag.
             if (!rt_free_valid) begin
               leave = LEAVE_PARK;
@@ -351,7 +351,7 @@ module iny_tag_decide
               rt_alloc.way = hit_way;
             end
 
-          end else if (op.kind == LOP_READ && !alloc_enable) begin
+          end else if (op.kind == LOP_READ && !ctrl.alloc_enable) begin
             // Miss without allocation: RdShared, and the install only forwards the line.
             if (!rt_free_valid) begin
               leave = LEAVE_PARK;
@@ -393,8 +393,8 @@ module iny_tag_decide
 
           end else begin
             // Weak, strong and flush writes evict a present line first, then park on that evict. An uncached write
-            // sends the evict on its claimed entry, a flush write on the victim entry. A write that lost its claim
-            // to a link abort only replays.
+            // sends the evict on its claimed entry, a flush write on the victim entry. A write without a claim (lost
+            // to a link abort, or an ownership write that left S0 before ALLOC_EN went to 0) only replays.
             if (hit_leaves) begin
               if (uncached_class && !claim) begin
                 claim_missing = 1'b1;

@@ -258,7 +258,8 @@ module iny_tag_lookup
 
   // CLFLUSH REQUEST
   // A flush write that finds no line leaving asks for a CLFlush tracker. No port op asks while the whole-cache flush
-  // holds allocation.
+  // holds allocation. S3 decides on the policy of its own cycle, so after a change it may leave the grant unused, or
+  // find no grant and wait in the replay buffer for a free tracker.
   assign policy = (ctrl.clean_policy == CLEAN_EVICT_NO_DATA || ctrl.clean_policy == CLEAN_EVICT) ?
       ctrl.clean_policy : CLEAN_SILENT;
 
@@ -272,12 +273,13 @@ module iny_tag_lookup
   end
 
   // S3 REGISTER
+  // ALLOC_EN is left out because S3 reads it a cycle later, so a miss may write its tag whatever S2 saw.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_tag_may_write <= 1'b0;
     end else begin
       s3_tag_may_write <= s2_valid && s2_op.src == SRC_PORT && (s2_op.kind == LOP_READ || s2_op.kind == LOP_WR_OWN) &&
-          !s2_hit && s2_op.alloc_enable;
+          !s2_hit;
     end
   end
 
@@ -306,7 +308,6 @@ module iny_tag_lookup
     s3.trk_fresh <= clf_new || rt_new;
     s3.tail_valid <= tail_valid_fwd;
     s3.tail_entry <= tail_entry_fwd;
-    s3.alloc_enable <= s2_op.alloc_enable;
   end
 
 endmodule

@@ -39,7 +39,6 @@ package iny_tag_pkg;
     op_src_e src;
     logic replay;  // issued from the replay buffer
     entry_t entry;  // replay entry, valid with replay
-    logic alloc_enable;  // as seen in S0
     logic claim;  // holds the write entry claimed in S0
     wr_trk_t claim_idx;
     logic claim_weak;  // holds a weak slot too
@@ -107,7 +106,6 @@ package iny_tag_pkg;
     logic trk_fresh;  // read or CLFlush tracker of the line taken by S3 since S1, index not known
     logic tail_valid;  // older parked op of the line
     entry_t tail_entry;
-    logic alloc_enable;
   } lookup_t;
 
   // REPLAY WAITS
@@ -172,7 +170,9 @@ package iny_tag_pkg;
     return op;
   endfunction
 
-  // Ops that claim a write entry in S0, ownership writes included while allocation is off.
+  // Ops that claim a write entry in S0, ownership writes included while allocation is off. S3 decides on the CTRL
+  // value of its own cycle, so it gives back a claim it does not use, and an ownership write that finds allocation
+  // off and holds no claim replays to claim one.
   function automatic logic uncached_write(lop_kind_e kind, logic alloc_enable);
     return (kind == LOP_WR_WEAK) || (kind == LOP_WR_STRONG) || (kind == LOP_WR_OWN && !alloc_enable);
   endfunction
