@@ -35,6 +35,7 @@ tests=(
   "r29_flush_held 104"
   "r30_idle_timeout 105"
   "snoop_tag_half 106"
+  "ctrl_flips 107"
   "s3_follow_miss 111"
   "s3_follow_miss_dirty 117"
   "s3_follow_own 112"

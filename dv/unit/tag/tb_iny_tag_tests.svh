@@ -1326,6 +1326,46 @@
     else note_covered("snoop waits for its tag half");
   endtask
 
+  // CTRL CHANGES UNDER A MISS STREAM
+  // Reads and ownership writes of 40 lines in four sets of one bank keep taking clean and dirty victims while
+  // RD_SHARED and CLEAN_VICTIM change every one to three cycles, the reserved policy value included. The model
+  // checks each decision against the register value of its S3 cycle, so an op that mixed an older value into its
+  // read opcode or its victim message fails.
+  task automatic test_ctrl_flips();
+    int b = int'(seed % NumBanks);
+    int made = 0;
+    int next_change = cycle;
+    line_addr_t lines[40];
+    go_i_pct = 5;
+    go_lat_min = 4;
+    go_lat_max = 40;
+    dq_delay_max = 4;
+    wt_issue_max = 10;
+    wt_pull_max = 20;
+    for (int i = 0; i < 40; i++) begin
+      lines[i] = line_of(bank_t'(b), set_t'((seed * 11 + i % 4) % SetsPerBank), tag_t'('h300 + i));
+    end
+
+    while (made < 600) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_q[p].size() < 3 && free_wbuf_count(p) > 2 && made < 600) begin
+          lop_kind_e kind = (rnd(100) < 65) ? LOP_READ : LOP_WR_OWN;
+          void'(push_op(p, kind, lines[rnd(40)], rnd(2) == 1, 0));
+          made++;
+        end
+      end
+      if (cycle >= next_change) begin
+        ctrl.rd_shared = rnd(2) == 1;
+        ctrl.clean_policy = clean_policy_e'(rnd(4));
+        next_change = cycle + rnd_range(1, 3);
+      end
+      tick(1);
+    end
+    wait_quiet(30000, "ctrl flips");
+    ctrl.rd_shared = 1'b0;
+    ctrl.clean_policy = CLEAN_SILENT;
+  endtask
+
   // TEST SELECTION
   initial begin
     @(posedge clk);
@@ -1359,6 +1399,7 @@
       "r29_flush_held": test_r29_flush_held();
       "r30_idle_timeout": test_r30_idle_timeout();
       "snoop_tag_half": test_snoop_tag_half();
+      "ctrl_flips": test_ctrl_flips();
       "s3_follow_miss": test_s3_follow('{FA_MISS_INVALID, FA_MISS_CLEAN});
       "s3_follow_miss_dirty": test_s3_follow('{FA_MISS_DIRTY, FA_READ_HIT});
       "s3_follow_own": test_s3_follow('{FA_OWN_E, FA_OWN_M, FA_UPGRADE_S});
