@@ -5,6 +5,7 @@ module iny_axi_in_chk
     parameter int unsigned LaneDepth = 4,
     parameter int unsigned WalkParamW = 10 + AxiLenW + 5,  // beat walk: offset, len, size, burst type
     parameter int unsigned CompleteBurstMax = 16,
+    localparam int unsigned BeatOffsetW = 10,  // beat walk offset, address bits [9:0]
     localparam int unsigned WeakQueuedW = $clog2(NumBanks * LaneDepth + 1),
     localparam int unsigned ArrivedW = $clog2(CompleteBurstMax + 1)
 ) (
@@ -57,6 +58,17 @@ module iny_axi_in_chk
     input logic       [ WeakQueuedW-1:0] weak_queued,
     input logic                          write_ordered,
     input logic                          beat_burst_last,
+    input logic                          w_fire,
+    input logic                          w_flush,
+    input logic                          beat_line_last,
+    input logic       [ BeatOffsetW-1:0] beat_offset,
+    input logic       [             2:0] beat_size,
+    input line_strb_t                    beat_lanes,
+    input line_strb_t                    wstrb,
+    input logic                          wbuf_data_we,
+    input line_data_t                    wbuf_data_mask,
+    input logic                          wbuf_strb_we,
+    input line_strb_t                    wbuf_strb_data,
     input logic                          wbuf_rd_valid,
     input logic                          wbuf_rd_release,
     input wbuf_idx_t                     wbuf_rd_idx,
@@ -263,6 +275,47 @@ module iny_axi_in_chk
   a_drop_once :
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !(wbuf_rd_valid && wbuf_rd_release &&
       (wbuf_rd_idx == drop_idx)) && !(wbuf_free_valid && (wbuf_free_idx == drop_idx)));
+
+  // BEAT LANES
+  // The lanes are computed again as a byte range from the beat offset and size, and the kept strobes
+  // of each line are merged here independently of the design.
+  logic [BeatOffsetW:0] beat_end;
+  line_strb_t beat_expected;
+  line_strb_t beat_kept;
+  line_strb_t line_kept;
+  line_data_t kept_mask;
+
+  assign beat_end = {1'b0, beat_offset & ~((BeatOffsetW'(1) << beat_size) - 1'b1)} +
+      ((BeatOffsetW + 1)'(1) << beat_size);
+
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      beat_expected[i] = ({beat_offset[BeatOffsetW-1:LineOffsetW], LineOffsetW'(i)} >= beat_offset) &&
+          ({1'b0, beat_offset[BeatOffsetW-1:LineOffsetW], LineOffsetW'(i)} < beat_end);
+      kept_mask[i*8+:8] = {8{wstrb[i] && beat_expected[i]}};
+    end
+  end
+
+  assign beat_kept = wstrb & beat_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_kept <= '0;
+    end else if (w_fire) begin
+      line_kept <= (beat_line_last || w_flush) ? '0 : (line_kept | beat_kept);
+    end
+  end
+
+  a_beat_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> beat_lanes == beat_expected);
+
+  a_wbuf_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_data_we |-> w_fire && !w_flush &&
+      (wbuf_data_mask == kept_mask));
+
+  a_wbuf_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_strb_we |-> w_fire && beat_line_last && !w_flush &&
+      (wbuf_strb_data == (line_kept | beat_kept)));
 
   // REORDER BUFFER
   a_rob_bound :
@@ -549,6 +602,17 @@ bind iny_axi_in iny_axi_in_chk #(
     .weak_queued     (u_lanes.weak_queued),
     .write_ordered   (u_lanes.write_ordered),
     .beat_burst_last (u_wr.beat_burst_last),
+    .w_fire          (u_wr.w_fire),
+    .w_flush         (u_wr.flush_class),
+    .beat_line_last  (u_wr.beat_line_last),
+    .beat_offset     (u_wr.u_beat.offset),
+    .beat_size       (u_wr.u_beat.size),
+    .beat_lanes      (u_wr.beat_lanes),
+    .wstrb           (wstrb),
+    .wbuf_data_we    (u_wr.u_wbuf_data.wr_en),
+    .wbuf_data_mask  (u_wr.u_wbuf_data.wr_mask),
+    .wbuf_strb_we    (u_wr.u_wbuf_strb.wr_en),
+    .wbuf_strb_data  (u_wr.u_wbuf_strb.wr_data),
     .wbuf_rd_valid   (wbuf.rd_valid[Port]),
     .wbuf_rd_release (wbuf.rd_release[Port]),
     .wbuf_rd_idx     (wbuf.rd_idx[Port]),

@@ -4,19 +4,20 @@ module iny_axi_burst
 #(
     localparam int unsigned OffsetW = 10
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               load,
-    input  logic [OffsetW-1:0] load_offset,  // address bits [9:0]
-    input  logic [        2:0] load_size,
-    input  logic [AxiLenW-1:0] load_len,
-    input  logic [        1:0] load_kind,
-    input  logic               step,
-    output logic               active,
-    output logic [        3:0] line_index,   // address bits [9:6] of this beat
-    output logic               line_last,    // the line changes after this beat
-    output logic               burst_last,
-    output logic               carry         // INCR crossed 1 KiB, the upper line bits step
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     load,
+    input  logic       [OffsetW-1:0] load_offset,  // address bits [9:0]
+    input  logic       [        2:0] load_size,
+    input  logic       [AxiLenW-1:0] load_len,
+    input  logic       [        1:0] load_kind,
+    input  logic                     step,
+    output logic                     active,
+    output logic       [        3:0] line_index,   // address bits [9:6] of this beat
+    output logic                     line_last,    // the line changes after this beat
+    output logic                     burst_last,
+    output logic                     carry,        // INCR crossed 1 KiB, the upper line bits step
+    output line_strb_t               lane_mask     // bytes of the line inside this beat
 );
 
   typedef enum logic [1:0] {
@@ -71,6 +72,19 @@ module iny_axi_burst
   assign line_index = offset[OffsetW-1:LineOffsetW];
   assign burst_last = (remaining == '0);
   assign line_last  = burst_last || carry || (next_offset[OffsetW-1:LineOffsetW] != offset[OffsetW-1:LineOffsetW]);
+
+  // BEAT LANES
+  logic [LineOffsetW-1:0] lane_first;
+  logic [LineOffsetW-1:0] lane_span;  // offset bits inside one beat
+
+  assign lane_first = offset[LineOffsetW-1:0];
+  assign lane_span  = ~(LineOffsetW'('1) << size);
+
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      lane_mask[i] = (((LineOffsetW'(i) ^ lane_first) & ~lane_span) == '0) && (LineOffsetW'(i) >= lane_first);
+    end
+  end
 
   // STATE
   always_ff @(posedge clk) begin

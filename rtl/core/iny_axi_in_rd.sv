@@ -538,8 +538,9 @@ module iny_axi_in_rd
       /* verilator lint_on PINCONNECTEMPTY */
       .line_last  (beat_line_last),
       .burst_last (beat_burst_last),
-      /* verilator lint_off PINCONNECTEMPTY */  // R needs no upper address
-      .carry      ()
+      /* verilator lint_off PINCONNECTEMPTY */  // R needs no upper address and returns the whole line
+      .carry      (),
+      .lane_mask  ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 

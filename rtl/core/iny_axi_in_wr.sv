@@ -355,6 +355,7 @@ module iny_axi_in_wr
   logic beat_line_last;
   logic beat_burst_last;
   logic beat_carry;
+  line_strb_t beat_lanes;
   logic w_fire;
   logic [UpperW-1:0] w_upper;
   logic [UpperW-1:0] w_upper_next;
@@ -378,7 +379,8 @@ module iny_axi_in_wr
       .line_index (beat_line_index),
       .line_last  (beat_line_last),
       .burst_last (beat_burst_last),
-      .carry      (beat_carry)
+      .carry      (beat_carry),
+      .lane_mask  (beat_lanes)
   );
 
   // The incremented upper address is kept ready in a register because an INCR burst crosses a
@@ -446,6 +448,7 @@ module iny_axi_in_wr
   wbuf_idx_t seg_idx;
   line_strb_t seg_strb;
   wbuf_idx_t beat_idx;
+  line_strb_t beat_strb;  // strobes inside the byte range of the beat
   line_strb_t strb_next;
   logic flush_class;
   logic [LineBits-1:0] wdata_mask;
@@ -459,11 +462,12 @@ module iny_axi_in_wr
   assign w_fire = wvalid && wready;
   assign alloc = w_fire && !seg_open && !flush_class;
   assign beat_idx = seg_open ? seg_idx : free_pick;
-  assign strb_next = (seg_open ? seg_strb : '0) | wstrb;
+  assign beat_strb = wstrb & beat_lanes;
+  assign strb_next = (seg_open ? seg_strb : '0) | beat_strb;
 
   always_comb begin
     for (int b = 0; b < LineBytes; b++) begin
-      wdata_mask[b*8+:8] = {8{wstrb[b]}};
+      wdata_mask[b*8+:8] = {8{beat_strb[b]}};
     end
   end
 
