@@ -80,6 +80,18 @@ AXI ports and bursts
      - Write bursts crossing two or three 1 KiB boundaries in every beat size
        and write class, read back.
      - Bursts and line operations
+   * - ``write_lane_range_1``
+     - Writes with every strobe set over a line of known data: one byte at
+       offset 22, FIXED line beats from byte 1, unaligned 8-byte INCR,
+       16-byte WRAP and 4-byte FIXED beats, in the ownership, weak and strong
+       classes. Only the bytes inside each beat change, read back from the
+       cache or from host memory.
+     - Bursts and line operations
+   * - ``write_stray_strobes_1`` to ``_3``
+     - Narrow and unaligned INCR, WRAP and FIXED writes of the three classes
+       that take data, with random strobes on lanes outside each beat, among
+       reads of the same lines. Reads and host memory against the model.
+     - Bursts and line operations
 
 Tag pipeline and replay
 -----------------------
@@ -820,6 +832,19 @@ Maintenance and recovery
        values, strobes and unmapped addresses. The W1C of IRQ_STATUS and the
        event-wins rule.
      - Registers
+   * - ``ctrl_read_sweep_1``
+     - CTRL moves between 0x3 and 0x0, in both directions, with the write's
+       access phase ending 6 cycles before to 29 cycles after the AR
+       handshake of a read miss. The request and whether a second read
+       hits must both follow the old setting or both the new one, and the
+       new one when the write ends first.
+     - Registers, Allocation disabled
+   * - ``ctrl_victim_sweep_1``
+     - The same sweep for misses into a set of 16 clean lines, with CTRL
+       moving between 0x3 and 0x9, 0x7 and 0x1, and 0x5 and 0x0. The read request
+       and the clean victim's evict (none, CleanEvictNoData or CleanEvict)
+       must come from one setting.
+     - Registers, Victims
    * - ``link_down_slverr_1``, ``_2``
      - AXI accesses with the link down after the sweep, then link-up.
      - Reset and link recovery
@@ -832,6 +857,13 @@ Maintenance and recovery
      - An access on every AXI port and link channel in the first cycle after
        reset, after the sweep and after activation.
      - Recovery timing
+   * - ``link_pulse_sweep_1``
+     - link_up rises 5 to 30 cycles into recovery, after a reset and after a
+       link-down, stays high for 1 to 15 cycles and falls before the sweep
+       ends, every start and length. The H2D readies, H2D credit returns
+       and STATUS.LINK_ACTIVE stay low after the sweep, and the next rise
+       activates the link in the following cycle.
+     - Link-down, Recovery timing
    * - ``dirty_lost_sweep_1``
      - M lines and an unsent DirtyEvict lost by link-down recovery, counted
        in DIRTY_LOST.

@@ -18,6 +18,7 @@
 #include "iny_dir_order.h"
 #include "iny_dir_perf.h"
 #include "iny_dir_read.h"
+#include "iny_dir_rules.h"
 #include "iny_dir_snoop.h"
 #include "iny_dir_tag.h"
 #include "iny_dir_write.h"
@@ -840,6 +841,16 @@ const std::vector<Scenario> &scenarios() {
        0.0, nullptr, host(directed::kWindowHost), directed(body_tracker_window_read)},
       {"tracker_window_own", "snoops and AXI operations around the GO, data and install of a RdOwn or RdOwnNoData",
        0, 0.0, nullptr, host(directed::kWindowHost), directed(body_tracker_window_own)},
+      {"write_lane_range", "writes with every strobe set over the bytes outside their beats, one shape per class",
+       0, 0.0, nullptr, host(directed::kPlainHost), directed(body_write_lane_range)},
+      {"write_stray_strobes", "narrow and unaligned INCR, WRAP and FIXED writes with strobes outside the beats", 0,
+       0.0, nullptr, host(directed::kPlainHost), directed(body_write_stray_strobes)},
+      {"link_pulse_sweep", "link_up high for 1 to 15 cycles during the sweep, after reset and after link-down", 0,
+       0.0, nullptr, host(directed::kPlainHost), directed(body_link_pulse_sweep)},
+      {"ctrl_read_sweep", "CTRL written from 6 cycles before to 29 after the AR of a read miss", 0, 0.0, nullptr,
+       host(directed::kCleanHost), directed(body_ctrl_read_sweep)},
+      {"ctrl_victim_sweep", "CTRL written around a miss with a clean victim, RD_SHARED and CLEAN_VICTIM changed", 0,
+       0.0, nullptr, host(directed::kCleanHost), directed(body_ctrl_victim_sweep)},
   };
   return table;
 }
