@@ -394,6 +394,17 @@ Snoops
    * - ``evict_snoop_race_11``, ``_12``
      - Snoops meeting evicts of the same line, Bogus data.
      - Bogus
+   * - ``bogus_tracker_reuse_1``
+     - Eight issued DirtyEvicts lose their data to a SnpInv, get
+       GO_WritePull with ``d2h_data_ready`` low, and 40 to 64 weak writes
+       take write trackers while the Bogus data waits 50 to 600 cycles.
+       Each evict sends Bogus 1, its ItoMWr and every weak write Bogus 0.
+     - Bogus
+   * - ``bogus_reuse_traffic_1``, ``_2``
+     - Random evicts, snoops aimed at them and weak writes with
+       ``d2h_data_ready`` held low for 50 to 600 cycles at a time, checked
+       by the scoreboard.
+     - Bogus
    * - ``cancel_evict_1``, ``evict_vs_snoop_1``
      - A snoop of an evict whose request is held by credits, and credits
        returned around the snoop (design review R4).
@@ -495,6 +506,13 @@ Ordering and fences
        0.90 lines per cycle alone. Every write completes and the cap holds
        (R31).
      - Snoop latency, Resource rules
+   * - ``weak_cap_lowered_1``, ``_2``, ``_3``
+     - WEAK_WRITE_CAP of 2 to 80 is written with 0 or 1 while 4 to 40 weak
+       writes from every port are outstanding, with host answers after 20
+       to 200 cycles. Every write completes with OKAY and reaches the host,
+       and no weak request goes out above the old cap, or above the new
+       one from 64 cycles after the write.
+     - Register map, Resource rules
 
 Errors, timeouts and illegal messages
 -------------------------------------
@@ -872,6 +890,24 @@ Maintenance and recovery
        again, and each must return the host's line with OKAY only after its
        own GO and H2D Data.
      - Reset and link recovery
+   * - ``dirty_lost_evict_pull_1``
+     - One to six M lines are evicted by strong writes with
+       ``d2h_data_ready`` low. Each DirtyEvict gets GO_WritePull, and
+       link_up falls 300 cycles later with no evict data sent. DIRTY_LOST
+       must grow by the number of lines.
+     - Reset and link recovery, Error classes
+   * - ``dirty_lost_write_pull_1``, ``_2``
+     - Strong and weak writes to uncached lines, full and partial, return
+       OKAY with ``d2h_data_ready`` low, and in mixed rounds some pull data
+       is let out before link_up falls. DIRTY_LOST must grow by one for
+       every write whose data had not transferred.
+     - Reset and link recovery, Error classes
+   * - ``perf_pulls_transfer_1``
+     - PERF_PULLS reads 0 while one to four pulled ItoMWr wait with
+       ``d2h_data_ready`` low, and still 0 after recovery discards their
+       data. With Bogus evict data, strong and weak writes and a random
+       ``d2h_data_ready``, it equals the pull data messages transferred.
+     - Register map
 
 Performance
 -----------

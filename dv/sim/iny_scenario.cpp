@@ -21,6 +21,7 @@
 #include "iny_dir_snoop.h"
 #include "iny_dir_tag.h"
 #include "iny_dir_write.h"
+#include "iny_dir_write_tracker.h"
 #include "iny_dir_write_window.h"
 #include "iny_perf.h"
 #include "iny_traffic.h"
@@ -840,6 +841,18 @@ const std::vector<Scenario> &scenarios() {
        0.0, nullptr, host(directed::kWindowHost), directed(body_tracker_window_read)},
       {"tracker_window_own", "snoops and AXI operations around the GO, data and install of a RdOwn or RdOwnNoData",
        0, 0.0, nullptr, host(directed::kWindowHost), directed(body_tracker_window_own)},
+      {"dirty_lost_evict_pull", "1 to 6 DirtyEvicts pulled with d2h_data_ready low, then link-down", 0, 0.0,
+       nullptr, host(directed::kExactHost), directed(body_dirty_lost_evict_pull)},
+      {"dirty_lost_write_pull", "strong and weak writes answered OKAY with d2h_data_ready low, some data sent, "
+       "then link-down", 0, 0.0, nullptr, host(directed::kExactHost), directed(body_dirty_lost_write_pull)},
+      {"perf_pulls_transfer", "PERF_PULLS with pull data held, discarded by recovery and transferred with Bogus", 0,
+       0.0, nullptr, host(directed::kExactHost), directed(body_perf_pulls_transfer)},
+      {"bogus_tracker_reuse", "Bogus pull data held on D2H Data while weak writes take the evict trackers", 0, 0.0,
+       nullptr, host(directed::kExactHost), directed(body_bogus_tracker_reuse)},
+      {"bogus_reuse_traffic", "evicts, snoops and weak writes with d2h_data_ready held low 50 to 600 cycles", 30000,
+       0.1, configure_race, host(directed::kPlainHost), directed(body_bogus_reuse_traffic)},
+      {"weak_cap_lowered", "WEAK_WRITE_CAP of 2 to 80 written with 0 or 1 under outstanding weak writes", 0, 0.0,
+       nullptr, host(directed::kExactHost), directed(body_weak_cap_lowered)},
   };
   return table;
 }
