@@ -389,8 +389,10 @@ module iny_wb_chk
   assert property (@(posedge clk) disable iff (!rst_n) (weak_grant != '0) |->
                    (32'(slots_out) + 32'(weak_busy) < 32'(weak_write_cap)) && !abort);
 
+  // The settle count is registered, so the cycle that changes the cap is left out here.
   a_weak_slots_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle == 4'(SettleCycles)) |->
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (settle == 4'(SettleCycles)) && (weak_write_cap == cap_q) |->
                    (32'(slots_out) <= 32'(weak_write_cap)));
 
   a_weak_slots_no_underflow :
