@@ -148,21 +148,63 @@ module iny_prop_wb
 
   // BOGUS HISTORY
   // A tracker's history holds whether snoop data for its line left after its request was issued. A pull
-  // owes that value until the tracker retires, and keeps it from then on until the data leaves.
-  trk_vec_t issued;
-  trk_vec_t left;
-  trk_vec_t owed;
-  trk_vec_t frozen;
-  trk_vec_t frozen_left;
-  uqid_t    owed_uqid    [NumWrTrk];
-  trk_vec_t owed_match;
-  logic     expect_bogus;
+  // owes that value until the tracker retires. At the retirement the owed pull moves to a retired record
+  // with the value of that moment, and stays there until its data leaves, because the tracker can be
+  // allocated again and take a new pull before then.
+  localparam int unsigned RetiredSlots = 8;  // the output queue holds four messages
+
+  typedef logic [RetiredSlots-1:0] slot_vec_t;
+
+  trk_vec_t  issued;
+  trk_vec_t  left;
+  trk_vec_t  owed;
+  uqid_t     owed_uqid     [    NumWrTrk];
+  slot_vec_t retired;
+  uqid_t     retired_uqid  [RetiredSlots];
+  logic      retired_left  [RetiredSlots];
+  trk_vec_t  owed_match;
+  slot_vec_t retired_match;
+  logic      expect_bogus;
+  trk_vec_t  move;
+  slot_vec_t move_slot     [    NumWrTrk];
+  slot_vec_t retired_taken;
+  logic      retired_full;
+
+  always_comb begin
+    expect_bogus = 1'b0;
+    for (int t = 0; t < NumWrTrk; t++) begin
+      owed_match[t] = owed[t] && (owed_uqid[t] == wr_data_uqid);
+      if (owed_match[t]) expect_bogus = left[t];
+    end
+    for (int r = 0; r < RetiredSlots; r++) begin
+      retired_match[r] = retired[r] && (retired_uqid[r] == wr_data_uqid);
+      if (retired_match[r]) expect_bogus = retired_left[r];
+    end
+  end
+
+  // Retiring trackers whose pull is still owed take the lowest free retired slots.
+  always_comb begin
+    retired_taken = retired & ~(data_fire ? retired_match : '0);
+    retired_full  = 1'b0;
+    for (int t = 0; t < NumWrTrk; t++) begin
+      move[t]      = retiring[t] && owed[t] && !(data_fire && owed_match[t]);
+      move_slot[t] = '0;
+      if (move[t]) begin
+        for (int r = RetiredSlots - 1; r >= 0; r--) begin
+          if (!retired_taken[r]) move_slot[t] = slot_vec_t'(1) << r;
+        end
+        if (move_slot[t] == '0) retired_full = 1'b1;
+        retired_taken = retired_taken | move_slot[t];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !link_active) begin
-      issued <= '0;
-      left   <= '0;
-      owed   <= '0;
+      issued  <= '0;
+      left    <= '0;
+      owed    <= '0;
+      retired <= '0;
     end else begin
       issued <= issued & ~alloc_hit;
       left   <= left & ~alloc_hit;
@@ -171,7 +213,8 @@ module iny_prop_wb
         if (snoop_valid[b] && snoop_take_data[b] && issued[snoop_idx[b]])
           left[snoop_idx[b]] <= 1'b1;
       end
-      if (data_fire) owed <= owed & ~owed_match;
+      retired <= retired_taken;
+      owed    <= owed & ~(data_fire ? owed_match : '0) & ~move;
       for (int lane = 0; lane < 2; lane++) begin
         if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
           owed[rsp_idx[lane]] <= 1'b1;
@@ -182,24 +225,17 @@ module iny_prop_wb
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NumWrTrk; t++) begin
-      if (retiring[t]) begin
-        frozen[t]      <= 1'b1;
-        frozen_left[t] <= left[t];
+      for (int r = 0; r < RetiredSlots; r++) begin
+        if (move_slot[t][r]) begin
+          retired_uqid[r] <= owed_uqid[t];
+          retired_left[r] <= left[t];
+        end
       end
     end
     for (int lane = 0; lane < 2; lane++) begin
       if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
         owed_uqid[rsp_idx[lane]] <= rsp_uqid[lane];
-        frozen[rsp_idx[lane]]    <= 1'b0;
       end
-    end
-  end
-
-  always_comb begin
-    expect_bogus = 1'b0;
-    for (int t = 0; t < NumWrTrk; t++) begin
-      owed_match[t] = owed[t] && (owed_uqid[t] == wr_data_uqid);
-      if (owed_match[t]) expect_bogus = frozen[t] ? frozen_left[t] : left[t];
     end
   end
 
@@ -213,12 +249,15 @@ module iny_prop_wb
 
   p_bogus_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active) data_fire && $onehot(
-      owed_match
+      {retired_match, owed_match}
   ) |-> wr_data_bogus == expect_bogus);
 
   p_bogus_only_on_pull :
   assert property (@(posedge clk) disable iff (!rst_n || !link_active)
-                   data_fire && (owed_match == '0) |-> !wr_data_bogus);
+                   data_fire && (owed_match == '0) && (retired_match == '0) |-> !wr_data_bogus);
+
+  p_retired_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_active) !retired_full);
 
 endmodule
 
