@@ -74,5 +74,6 @@ rtl/core/iny_wb_entry.sv
 rtl/core/iny_wb_lines.sv
 rtl/core/iny_wb_cam.sv
 rtl/core/iny_wb.sv
+rtl/core/iny_wb_unsent.sv
 rtl/core/iny_wb_issue.sv
 rtl/core/iny_wb_retire.sv

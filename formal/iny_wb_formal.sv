@@ -32,6 +32,7 @@ module iny_wb_formal
     input uqid_t             rsp_uqid    [2],
     input logic              req_ready,
     input logic              data_ready,
+    input logic              data_sent,  // the staged pull data transfers at the port
 
     // registers
     input logic [WrTrkW:0] weak_write_cap,
@@ -191,6 +192,21 @@ module iny_wb_formal
     d2h.req_ready[ReqSrcWb] = req_ready;
   end
   assign d2h.wr_data_ready = data_ready;
+
+  // D2H Data stage
+  logic data_staged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_staged <= 1'b0;
+    end else if (d2h.wr_data_valid && data_ready) begin
+      data_staged <= 1'b1;
+    end else if (d2h.wr_data_sent) begin
+      data_staged <= 1'b0;
+    end
+  end
+
+  assign d2h.wr_data_sent = data_staged && data_sent;
 
   always_comb begin
     csr.ctrl = '0;

@@ -82,7 +82,19 @@ module iny_wb_chk
     // error queue of the retire stage
     input int unsigned err_depth,
     input int unsigned err_count,
-    input int unsigned err_pushed
+    input int unsigned err_pushed,
+
+    // messages until they transfer
+    input logic        [NumWrTrk-1:0] is_evict,
+    input logic        [NumWrTrk-1:0] pull_committed,
+    input logic        [NumWrTrk-1:0] retire_okay,
+    input int unsigned                out_count,
+    input int unsigned                unsent_count,
+    input logic                       unsent_stage_valid,
+    input logic                       wr_data_sent,
+    input int unsigned                lost_depth,
+    input int unsigned                lost_count,
+    input logic        [         1:0] lost_push
 );
 
   // LANE PICKS
@@ -729,6 +741,28 @@ module iny_wb_chk
       wr_data
   ))));
 
+  // MESSAGES UNTIL THEY TRANSFER
+  // A write returns OKAY only after its pull has been committed, so no busy tracker holds data of a
+  // write that has already returned OKAY.
+  a_okay_write_pulled :
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_okay & ~is_evict & ~pull_committed) == '0);
+
+  a_unsent_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) unsent_count == out_count);
+
+  a_sent_was_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_data_sent |-> unsent_stage_valid);
+
+  a_staged_until_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (wr_data_valid && wr_data_ready) |=> !link_active || unsent_stage_valid);
+
+  a_lost_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_count + $countones(lost_push) <= lost_depth);
+
+  a_lost_only_in_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) (lost_push != '0) |-> !link_active);
+
 endmodule
 
 bind iny_wb iny_wb_chk u_wb_chk (
@@ -804,5 +838,15 @@ bind iny_wb iny_wb_chk u_wb_chk (
     .release_cqid     (release_cqid),
     .err_depth        (u_retire.ErrDepth),
     .err_count        (32'(u_retire.err_count)),
-    .err_pushed       (32'(u_retire.stage_count))
+    .err_pushed       (32'(u_retire.stage_count)),
+    .is_evict         (is_evict),
+    .pull_committed   (pull_committed),
+    .retire_okay      (retire_okay),
+    .out_count        (32'(u_issue.out_count)),
+    .unsent_count     (32'(u_issue.u_unsent.count)),
+    .unsent_stage_valid(u_issue.u_unsent.stage_valid),
+    .wr_data_sent     (d2h.wr_data_sent),
+    .lost_depth       (u_issue.u_unsent.LostDepth),
+    .lost_count       (32'(u_issue.u_unsent.lost_count)),
+    .lost_push        (u_issue.u_unsent.lost_push)
 );

@@ -220,6 +220,7 @@ module iny_d2h_arb
   logic                    snp_take;
   logic                    pull_take;
   logic                    data_valid;
+  logic                    data_pull;  // the staged message came from wr_data
   d2h_data_t               data;
 
   assign snoop_bound = (csr.ctrl.snoop_data_bound == '0) ? BoundW'(1) : csr.ctrl.snoop_data_bound;
@@ -248,9 +249,13 @@ module iny_d2h_arb
   always_ff @(posedge clk) begin
     if (!rst_n || !link_active) begin
       data_valid   <= 1'b0;
+      data_pull    <= 1'b0;
       snoop_streak <= '0;
     end else begin
-      if (data_stage_free) data_valid <= snp_take || pull_take;
+      if (data_stage_free) begin
+        data_valid <= snp_take || pull_take;
+        data_pull  <= pull_take;
+      end
       if (pull_take) begin
         snoop_streak <= '0;
       end else if (snp_take) begin
@@ -268,6 +273,7 @@ module iny_d2h_arb
   end
 
   assign d2h_data_valid = data_valid && link_active;
+  assign d2h.wr_data_sent = d2h_data_valid && d2h_data_ready && data_pull;
   assign d2h_data_uqid = data.uqid;
   assign d2h_data_data = data.data;
   assign d2h_data_byte_en = data.byte_en;

@@ -236,9 +236,16 @@ module iny_wb
       };
 
   // REQUEST ISSUE AND DATA READS
+  // A retirement returns OKAY when it completes without error while the link is active.
+  trk_vec_t                 retire_okay;
+  logic                     lost_valid;
+  line_addr_t               lost_line;
+  logic                     lost_take;
   logic     [NumWrCqid-1:0] cqid_free;
   logic     [          1:0] release_valid;
   wr_cqid_t                 release_cqid  [2];
+
+  assign retire_okay = (abort || !csr.link_active) ? '0 : (retire & complete & ~orphaned & ~error);
 
   iny_wb_issue u_issue (
       .clk           (clk),
@@ -280,7 +287,16 @@ module iny_wb
       .buf_wr_poison (wtbuf.poison),
       .wr_data_valid (d2h.wr_data_valid),
       .wr_data       (d2h.wr_data),
-      .wr_data_ready (d2h.wr_data_ready)
+      .wr_data_ready (d2h.wr_data_ready),
+      .wr_data_sent  (d2h.wr_data_sent),
+      .is_dirty      (is_dirty),
+      .is_evict      (is_evict),
+      .retire        (retire),
+      .retire_okay   (retire_okay),
+      .rd_line       (lines[commit_idx]),
+      .lost_valid    (lost_valid),
+      .lost_line     (lost_line),
+      .lost_take     (lost_take)
   );
 
   // RETIREMENT, TIMEOUT ANSWERS AND ERRORS
@@ -332,6 +348,9 @@ module iny_wb
       .answer_cqid      (h2d_wt.rsp_cqid),
       .answer_line      (answer_line),
       .answer_log_drop  (answer_log_drop),
+      .lost_valid       (lost_valid),
+      .lost_line        (lost_line),
+      .lost_take        (lost_take),
       .cmpl_valid       (cmpl_valid),
       .cmpl             (cmpl_out),
       .err_valid        (events.err_valid[ErrLane]),

@@ -53,7 +53,18 @@ module iny_wb_issue
     // D2H data
     output logic      wr_data_valid,
     output d2h_data_t wr_data,
-    input  logic      wr_data_ready
+    input  logic      wr_data_ready,
+    input  logic      wr_data_sent,
+
+    // messages until they transfer, for the data lost to recovery
+    input  logic       [NumWrTrk-1:0] is_dirty,
+    input  logic       [NumWrTrk-1:0] is_evict,
+    input  logic       [NumWrTrk-1:0] retire,
+    input  logic       [NumWrTrk-1:0] retire_okay,  // retiring with an OKAY completion
+    input  line_addr_t                rd_line,      // line of commit_idx
+    output logic                      lost_valid,
+    output line_addr_t                lost_line,
+    input  logic                      lost_take
 );
 
   localparam int unsigned BufW = 1 + LineBytes + LineBits;
@@ -272,6 +283,28 @@ module iny_wb_issue
     end
   end
 
+  // Pull kinds for the record kept until the data transfers
+  logic pull_gnt_dirty;
+  logic pull_gnt_write;
+  logic rd_lost_q;
+  logic rd_open_q;
+
+  always_comb begin
+    pull_gnt_dirty = 1'b0;
+    pull_gnt_write = 1'b0;
+    for (int i = 0; i < NumWrTrk; i++) begin
+      pull_gnt_dirty = pull_gnt_dirty | (pull_gnt[i] && is_dirty[i]);
+      pull_gnt_write = pull_gnt_write | (pull_gnt[i] && !is_evict[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) begin
+      rd_lost_q <= !use_fwd && pull_gnt_dirty && !pull_gnt_left;
+      rd_open_q <= !use_fwd && pull_gnt_write;
+    end
+  end
+
   // CHANGES FOR THE BANKS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -334,6 +367,31 @@ module iny_wb_issue
       .full     (),
       /* verilator lint_on PINCONNECTEMPTY */
       .count    (out_count)
+  );
+
+  // MESSAGES UNTIL THEY TRANSFER
+  // DirtyEvict data with Bogus 0 is counted when recovery discards it, and so is write pull data
+  // once its tracker has returned OKAY.
+  iny_wb_unsent #(
+      .OutDepth(OutDepth)
+  ) u_unsent (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_active  (link_active),
+      .push         (rd_valid_q),
+      .push_lost    (rd_lost_q),
+      .push_open    (rd_open_q),
+      .push_trk     (commit_idx),
+      .push_line    (rd_line),
+      .pop          (out_pop),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data_sent (wr_data_sent),
+      .retire       (retire),
+      .retire_okay  (retire_okay),
+      .lost_valid   (lost_valid),
+      .lost_line    (lost_line),
+      .lost_take    (lost_take)
   );
 
 endmodule

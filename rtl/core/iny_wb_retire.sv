@@ -46,6 +46,11 @@ module iny_wb_retire
     input  line_addr_t       answer_line    [2],
     output logic       [1:0] answer_log_drop,
 
+    // committed pull data discarded by recovery
+    input  logic       lost_valid,
+    input  line_addr_t lost_line,
+    output logic       lost_take,
+
     // completions and error events
     output logic        [1:0] cmpl_valid,
     output completion_t       cmpl      [2],
@@ -59,7 +64,8 @@ module iny_wb_retire
   localparam int unsigned ErrDepth = 16;
   localparam int unsigned ErrPtrW = $clog2(ErrDepth);
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
-  localparam int unsigned ErrPushes = 4;  // two answer lanes, two retire lanes
+  localparam int unsigned ErrPushes = 5;  // two answer lanes, two retire lanes, discarded pull data
+  localparam int unsigned LostPush = 2 * NumLanes;
   localparam int unsigned StageCountW = $clog2(ErrPushes + 1);
   localparam int unsigned ErrReserve = NumLanes + 2 * ErrPushes;
 
@@ -287,6 +293,24 @@ module iny_wb_retire
     end
   end
 
+  // Discarded pull data is taken with the room of the retire lanes and follows their timing.
+  logic       lost_push;
+  line_addr_t lost_push_line;
+
+  assign lost_take = lost_valid && err_room_retire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_push <= 1'b0;
+    end else begin
+      lost_push <= lost_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lost_push_line <= lost_line;
+  end
+
   // The banks read the retiring tracker of each lane by index, and the orphaned one a cycle later.
   logic [NumLanes-1:0] pick_retire_q;
   logic [NumLanes-1:0] pick_timeout_q;
@@ -409,6 +433,7 @@ module iny_wb_retire
   logic [StageCountW-1:0] stage_count;
   logic [ErrCountW-1:0] err_count;
   logic [ErrPushes-1:0] stage_next;
+  line_addr_t stage_lost_line;
 
   assign stage_count = StageCountW'($countones(stage_push));
   assign err_room_answer = ((err_count + ErrCountW'(stage_count)) <= ErrCountW'(ErrDepth - 2));
@@ -420,6 +445,7 @@ module iny_wb_retire
       stage_next[NumLanes+lane] = pick_timeout[lane] ||
           (pick_retire[lane] && pick_abort[lane] && pick_dirty_lost[lane]);
     end
+    stage_next[LostPush] = lost_push;
   end
 
   always_ff @(posedge clk) begin
@@ -439,6 +465,10 @@ module iny_wb_retire
       stage_tag[NumLanes+lane]      <= pick_timeout[lane] ? cqid_t'(ErrTagNoCqid) : '0;
       stage_tag_cqid[NumLanes+lane] <= pick_timeout[lane] && pick_tag_cqid[lane];
     end
+    stage_class[LostPush]    <= ERR_DIRTY_LOST;
+    stage_tag[LostPush]      <= '0;
+    stage_tag_cqid[LostPush] <= 1'b0;
+    stage_lost_line          <= lost_push_line;
   end
 
   // ERROR QUEUE
@@ -459,18 +489,19 @@ module iny_wb_retire
           lane_line[lane]
       };
     end
+    stage_event[LostPush] = '{stage_class[LostPush], stage_tag[LostPush], stage_lost_line};
   end
 
   assign err_pop = (err_count != '0);
 
-  // A pick pushes its event two cycles after the room it saw was registered. The room counts the
-  // events of the registered picks and reserves the answers of the current cycle and every push of
-  // the two cycles after it.
+  // A pick or a lost take pushes its event two cycles after the room it saw was registered. The
+  // room counts the events of the registered picks and lost takes and reserves the answers of the
+  // current cycle and every push of the two cycles after it.
   logic [ErrCountW-1:0] err_count_next;
   logic [ErrCountW-1:0] err_count_held;
 
   assign err_count_next = err_count + ErrCountW'(stage_count) - ErrCountW'(err_pop);
-  assign err_count_held = err_count_next + ErrCountW'($countones(pick_push));
+  assign err_count_held = err_count_next + ErrCountW'($countones(pick_push)) + ErrCountW'(lost_push);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

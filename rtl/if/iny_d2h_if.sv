@@ -19,6 +19,7 @@ interface iny_d2h_if;
   logic wr_data_valid;
   logic wr_data_ready;  // taken into the output stage: pull committed
   d2h_data_t wr_data;
+  logic wr_data_sent;  // the staged message taken from wr_data transferred at the port
 
   modport arb(
       input req_valid,
@@ -32,11 +33,12 @@ interface iny_d2h_if;
       input snp_data,
       input wr_data_valid,
       output wr_data_ready,
-      input wr_data
+      input wr_data,
+      output wr_data_sent
   );
   modport mshr(output req_valid, input req_ready, output req);
   modport wb(output req_valid, input req_ready, output req, output wr_data_valid, input wr_data_ready,
-             output wr_data);
+             output wr_data, input wr_data_sent);
   modport maint(output req_valid, input req_ready, output req);
   modport snp(output rsp_valid, input rsp_ready, output rsp, output snp_data_valid,
               input snp_data_ready, output snp_data);
