@@ -216,6 +216,7 @@ module iny_wb
 
   // CHANGES FOR THE BANKS
   logic          pull_commit;
+  logic          pull_sent;
   wr_trk_t       commit_idx;
   logic          issued_valid;
   wr_trk_t       issued_idx;
@@ -223,7 +224,7 @@ module iny_wb
   logic          orphan_valid;
   wr_trk_t       orphan_idx;
 
-  assign events.pull = pull_commit;
+  assign events.pull = pull_sent;
   assign wt.change = '{
           issue_valid: issued_valid,
           issue_idx: issued_idx,
@@ -294,6 +295,7 @@ module iny_wb
       .retire        (retire),
       .retire_okay   (retire_okay),
       .rd_line       (lines[commit_idx]),
+      .pull_sent     (pull_sent),
       .lost_valid    (lost_valid),
       .lost_line     (lost_line),
       .lost_take     (lost_take)

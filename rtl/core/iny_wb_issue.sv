@@ -56,12 +56,13 @@ module iny_wb_issue
     input  logic      wr_data_ready,
     input  logic      wr_data_sent,
 
-    // messages until they transfer, for the data lost to recovery
+    // messages until they transfer: pull count and data lost to recovery
     input  logic       [NumWrTrk-1:0] is_dirty,
     input  logic       [NumWrTrk-1:0] is_evict,
     input  logic       [NumWrTrk-1:0] retire,
     input  logic       [NumWrTrk-1:0] retire_okay,  // retiring with an OKAY completion
     input  line_addr_t                rd_line,      // line of commit_idx
+    output logic                      pull_sent,
     output logic                      lost_valid,
     output line_addr_t                lost_line,
     input  logic                      lost_take
@@ -379,6 +380,7 @@ module iny_wb_issue
       .rst_n        (rst_n),
       .link_active  (link_active),
       .push         (rd_valid_q),
+      .push_pull    (!rd_fwd_q),
       .push_lost    (rd_lost_q),
       .push_open    (rd_open_q),
       .push_trk     (commit_idx),
@@ -389,6 +391,7 @@ module iny_wb_issue
       .wr_data_sent (wr_data_sent),
       .retire       (retire),
       .retire_okay  (retire_okay),
+      .pull_sent    (pull_sent),
       .lost_valid   (lost_valid),
       .lost_line    (lost_line),
       .lost_take    (lost_take)

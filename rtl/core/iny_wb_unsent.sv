@@ -1,4 +1,4 @@
-// Messages of the output queue and the D2H Data stage until they transfer, for the data lost to recovery.
+// Messages of the output queue and the D2H Data stage until they transfer: pull count and data lost to recovery.
 module iny_wb_unsent
   import iny_pkg::*;
 #(
@@ -10,6 +10,7 @@ module iny_wb_unsent
 
     // output queue, pushed and popped with the data
     input logic       push,
+    input logic       push_pull,  // pull data, not snoop data
     input logic       push_lost,  // counted if recovery discards it
     input logic       push_open,  // write pull, counted if its tracker retires with OKAY
     input wr_trk_t    push_trk,
@@ -26,6 +27,7 @@ module iny_wb_unsent
     input logic [NumWrTrk-1:0] retire_okay,
 
     // results
+    output logic       pull_sent,   // registered: a pull message transferred at the port
     output logic       lost_valid,
     output line_addr_t lost_line,
     input  logic       lost_take
@@ -37,6 +39,7 @@ module iny_wb_unsent
   localparam int unsigned LostCountW = $clog2(LostDepth + 1);
 
   typedef struct packed {
+    logic       pull;
     logic       lost;
     logic       open;
     wr_trk_t    trk;
@@ -67,7 +70,7 @@ module iny_wb_unsent
   logic    [  PtrW-1:0]  wr_ptr;
   logic    [CountW-1:0]  count;
 
-  assign push_msg = '{push_lost, push_open, push_trk, push_line};
+  assign push_msg = '{push_pull, push_lost, push_open, push_trk, push_line};
   assign head = slots[rd_ptr];
 
   always_ff @(posedge clk) begin
@@ -109,6 +112,15 @@ module iny_wb_unsent
 
   always_ff @(posedge clk) begin
     stage <= settle(stage_take ? head : stage, retire, retire_okay);
+  end
+
+  // PULL COUNT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pull_sent <= 1'b0;
+    end else begin
+      pull_sent <= wr_data_sent && stage_valid && stage.pull;
+    end
   end
 
   // DISCARDED BY RECOVERY
