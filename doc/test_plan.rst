@@ -891,8 +891,24 @@ Performance
      - 4 KiB read bursts that hit, one line per cycle into one port.
      - Targets
    * - ``mixed_bw``, ``mixed_wr_200``
-     - Read misses, dirty evictions, weak writes and snoops. Bandwidth in
-       both directions and snoop latency against the targets.
+     - The mixed load of the Targets. Every line operation on the four
+       ports takes a fresh line in a two-line burst, 60% reads and 40%
+       partial ownership writes, so each allocation is a RdAny or a RdOwn
+       with H2D Data. The window opens after 24,576 allocations, once every
+       set is full, so the victims carry the same mix and 40% of them are
+       M. ``--cycles`` gives the length of the window. Snoops come in 10% of the cycles and go to one of the 1,024
+       lines most recently given to reads, because a snoop of an M line
+       would take it before its eviction. The host answers in 200 to
+       900 ns (write-class requests in 200 ns in ``mixed_wr_200``) and
+       sends H2D Data within 8 cycles of its GO. H2D and D2H data are
+       measured against the 80% target, and a figure below it is reported
+       as a miss. Every snoop is checked against its class bound. The run
+       fails when the mix of the window is off the definition: misses
+       below 99% of the lookups, reads outside 58% to 62% or allocations
+       that evict an M line outside 37% to 43% of the allocations,
+       victims below 90% of the allocations (SnpInv frees some ways),
+       snoops outside 9% to 11% of the cycles, a full-line ownership write
+       or any other D2H request.
      - Targets
    * - ``set_hit_stream_1``
      - Reads that hit 16 lines of one set from four ports return one line

@@ -58,7 +58,7 @@ report() {
   esac
   [ "$rc" -ne 0 ] && [ -z "$why" ] && why="exit status $rc"
   local summary
-  summary=$(grep -E '^(bandwidth|snoop latency|hit burst)' "$logs/$name.log" | sed 's/^/    /')
+  summary=$(grep -E '^(bandwidth|mix:|snoop latency|hit burst)' "$logs/$name.log" | sed 's/^/    /')
   if [ "$rc" -eq 0 ]; then
     if [ -n "${reason[$name]+x}" ]; then
       echo "PASS $name (${took}s, listed in $known, remove it there)"

@@ -398,6 +398,7 @@ void HostModel::on_d2h_req(uint32_t op, uint32_t cqid, uint64_t line_addr, uint6
       if (op != iny::d2h_req::RdOwnNoData) ++stats.window_data_fills;
     }
     if (op == iny::d2h_req::DirtyEvict) ++stats.window_dirty_victims;
+    ++stats.window_req_ops[op & 15];
   }
   if (write_tracker) stats.most_open_writes = std::max(stats.most_open_writes, open_writes());
   if (knobs.hold_answers || (knobs.hold_writes && write_tracker))
@@ -850,6 +851,14 @@ void HostModel::pick_snoop(uint64_t cycle) {
       }
     }
   }
+  if (!found && !recent_.empty() && knobs.recent_latest > 0) {
+    // The newest entry is the last one until the list wraps, then the one before the next slot to write.
+    const size_t size = recent_.size();
+    const size_t end = recent_next_ ? recent_next_ : size;
+    const size_t back = 1 + rng_.below(std::min(size, knobs.recent_latest));
+    target = recent_[(end + size - back) % size].first;
+    found = true;
+  }
   if (!found && !recent_.empty()) {
     for (int tries = 0; tries < 8 && !found; ++tries) {
       const auto &entry = recent_[rng_.below(recent_.size())];
@@ -1007,15 +1016,16 @@ void HostModel::on_h2d_rsp(const RspMsg &msg, uint64_t cycle) {
     LineInfo &li = info(r.line);
     li.go_at = cycle;
     if (r.data_done || r.op == iny::d2h_req::RdOwnNoData) fill_complete(r.fill, cycle);
+    const bool is_own = r.op == iny::d2h_req::RdOwn || r.op == iny::d2h_req::RdOwnNoData;
     switch (msg.go_state) {
       case iny::go_state::M:
       case iny::go_state::E:
         li.sf = SF_E;
-        note_recent(r.line, cycle);
+        if (knobs.recent_own || !is_own) note_recent(r.line, cycle);
         break;
       case iny::go_state::S:
         li.sf = SF_S;
-        note_recent(r.line, cycle);
+        if (knobs.recent_own || !is_own) note_recent(r.line, cycle);
         break;
       default:
         li.sf = SF_I;
@@ -1107,6 +1117,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
     record.opcode = msg.op;
     record.accept = cycle;
     snoop_log_.push_back(record);
+    if (cycle >= window_start && cycle < window_end) ++stats.window_snoops;
     H2dReq rec{msg.op, msg.uqid, msg.line, cycle};
     scoreboard_.h2d_req(rec);
     note(cycle, Link::H2dReq, msg.op, msg.uqid, msg.line);

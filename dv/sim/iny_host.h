@@ -41,6 +41,8 @@ struct HostKnobs {
                                   // at lines given out recently
   uint64_t recent_window = 4096;
   bool recent_any_request = false;  // recent lines include every D2H request line
+  bool recent_own = true;         // lines given out to ownership writes count as recent
+  size_t recent_latest = 0;       // aim at one of this many latest recent lines, 0 for any within the window
   double go_snoop = 0.0;          // a GO followed at once by a snoop of its line
   double overtake = 0.0;          // an evict pull followed at once by a snoop of its line
   int snoop_queue_max = 8;
@@ -122,6 +124,8 @@ struct HostStats {
                                                                   // last H2D message and the pull data
   uint64_t window_fills = 0, window_data_fills = 0;     // read-class D2H Req, those with H2D Data
   uint64_t window_dirty_victims = 0;                    // DirtyEvict D2H Req
+  uint64_t window_req_ops[16] = {};                     // D2H Req per opcode
+  uint64_t window_snoops = 0;                           // H2D Req transfers
   std::vector<uint32_t> snoop_lat_clear;    // no fill pending from accept to answer
   std::vector<uint32_t> snoop_lat_all;      // H2D Req transfer to first D2H Rsp valid
   uint32_t snoop_lat_min = UINT32_MAX;      // no fill pending

@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
-#include <deque>
 #include <memory>
 #include <unordered_map>
 
@@ -323,58 +322,163 @@ bool body_hit_burst(Context &ctx, Bench &b) {
   return ok && !b.fatal();
 }
 
+// MIXED LOAD
+// Every line operation takes a fresh line, so it misses and allocates. After a warm-up of more allocations than
+// the cache has lines, every allocation evicts, and the victims carry the mix of the allocations before them.
+constexpr double kMixedReads = 0.6;          // of the allocations, the rest ownership writes
+constexpr double kMixedSnoopRate = 0.1;      // of the cycles
+constexpr int kMixedBurstLines = 2;
+constexpr uint64_t kCacheLines = 16384;
+constexpr uint64_t kMixedWarmup = kCacheLines + kCacheLines / 2;
+constexpr size_t kMixedRecentLines = 1024;   // snoops pick among the latest read lines given out
+
+// tolerances of the measured mix, in points of share
+constexpr double kMissTolerance = 1.0;
+constexpr double kReadTolerance = 2.0;
+constexpr double kDirtyTolerance = 3.0;
+constexpr double kSnoopTolerance = 1.0;
+constexpr double kVictimLeast = 90.0;        // allocations that evict, SnpInv frees the rest
+
 void setup_mixed(Context &ctx, Bench &b) {
   HostKnobs &h = b.host.knobs;
-  h.recent_any_request = true;
-  h.recent_window = 4096;
+  // A snoop of an M line would take it before its eviction, so snoops aim at lines that reads brought in.
+  h.recent_any_request = false;
+  h.recent_own = false;
+  h.recent_latest = kMixedRecentLines;
+  h.data_jitter = 8;
   h.req_depth = 64;
   h.rsp_depth = 32;
   h.data_depth = 32;
   h.go_i = 0.0;
   h.go_s = 0.1;
+  h.go_m = 0.0;
   h.go_err = ctx.options.measure_bw ? 0.0 : 0.002;
   for (int p = 0; p < ctx.ports; ++p) {
     AxiEngine &engine = *b.engines[p];
     engine.knobs.max_reads = 64;  // the reorder buffer holds 128 lines
     engine.knobs.max_writes = 32;
     struct State {
-      uint64_t fresh, weak;
-      std::deque<uint64_t> recent;
-      std::deque<uint64_t> to_dirty;
+      uint64_t fresh;
+      bool write = false;
+      bool drawn = false;
     };
     auto s = std::make_shared<State>();
     s->fresh = region(p, 0);
-    s->weak = region(p, 1);
+
+    // The kind of the next burst is drawn first and waits for room of its own kind, so the accepted mix keeps
+    // to the draw whichever channel the block takes more slowly.
     engine.refill = [s](AxiEngine &e, uint64_t) {
       Rng &rng = e.rng();
-      const double u = rng.unit();
-      const uint8_t id = static_cast<uint8_t>(rng.below(kAxiIds));
-      if ((u < 0.55 ? e.reads_queued() : e.writes_queued()) >= 4) return;
-      if (u < 0.55) {
-        // reads, 60% to fresh lines
-        uint64_t line;
-        if (s->recent.size() < 64 || rng.chance(0.6)) {
-          line = s->fresh;
-          s->fresh += 2;
-          s->recent.push_back(line);
-          if (s->recent.size() > 2048) s->recent.pop_front();
-          if (rng.chance(0.4)) s->to_dirty.push_back(line);
-        } else {
-          line = s->recent[rng.below(s->recent.size())];
-        }
-        e.push(line_burst(rng, false, line, 2, id, 0));
-      } else if (u < 0.75 && !s->to_dirty.empty()) {
-        const uint64_t line = s->to_dirty.front();
-        s->to_dirty.pop_front();
-        e.push(line_burst(rng, true, line, 2, id, 0));
-      } else {
-        e.push(line_burst(rng, true, s->weak, 2, id, 1));
-        s->weak += 2;
+      if (!s->drawn) {
+        s->write = !rng.chance(kMixedReads);
+        s->drawn = true;
       }
+      if ((s->write ? e.writes_queued() : e.reads_queued()) >= 4) return;
+      const uint8_t id = static_cast<uint8_t>(rng.below(kAxiIds));
+      AxiBurst burst = line_burst(rng, s->write, s->fresh, kMixedBurstLines, id, 0);
+
+      // partial ownership writes, so that each of them is a RdOwn with H2D Data
+      for (WriteBeat &beat : burst.beats) beat.strb = (rng.next() | 1) & ~(1ull << (1 + rng.below(63)));
+      e.push(burst);
+      s->fresh += kMixedBurstLines;
+      s->drawn = false;
     };
   }
   ctx.bw_target = 0.80;
   ctx.bw_both = true;
+}
+
+struct PerfCounts {
+  uint32_t hits = 0, misses = 0, evictions = 0;
+};
+
+bool read_perf(Bench &b, PerfCounts *out) {
+  bool ok = true;
+  out->hits = b.read_csr(INY_REG_PERF_HITS, &ok);
+  if (ok) out->misses = b.read_csr(INY_REG_PERF_MISSES, &ok);
+  if (ok) out->evictions = b.read_csr(INY_REG_PERF_EVICTIONS, &ok);
+  return ok;
+}
+
+double share(uint64_t part, uint64_t whole) { return whole ? 100.0 * part / whole : 0.0; }
+
+// The window's mix against the definition, failing the run when a share is off by more than its tolerance.
+void check_mix(Bench &b, const PerfCounts &before, const PerfCounts &after) {
+  namespace op = iny::d2h_req;
+  const HostStats &s = b.host.stats;
+  const uint64_t window = b.host.window_end - b.host.window_start;
+  const uint64_t misses = static_cast<uint32_t>(after.misses - before.misses);
+  const uint64_t lookups = misses + static_cast<uint32_t>(after.hits - before.hits);
+  const uint64_t evictions = static_cast<uint32_t>(after.evictions - before.evictions);
+  const uint64_t reads = s.window_req_ops[op::RdAny] + s.window_req_ops[op::RdShared];
+  const uint64_t writes = s.window_req_ops[op::RdOwn] + s.window_req_ops[op::RdOwnNoData];
+  const uint64_t partial = s.window_req_ops[op::RdOwn];
+  const uint64_t allocations = reads + writes;
+  const uint64_t dirty = s.window_req_ops[op::DirtyEvict];
+  uint64_t other = 0;
+  for (uint64_t count : s.window_req_ops) other += count;
+  other -= allocations + dirty;
+
+  const double miss_share = share(misses, lookups);
+  const double read_share = share(reads, allocations);
+  const double victim_share = share(evictions, allocations);
+  const double dirty_share = share(dirty, allocations);
+  const double snoop_share = share(s.window_snoops, window);
+  printf("mix: %llu line operations looked up, %.1f%% missed; %llu allocations, %.1f%% reads and %.1f%% ownership "
+         "writes (%llu partial); %.1f%% evicted a line, %.1f%% of the victims M, %.1f%% of the allocations "
+         "evicted an M line; snoops in %.1f%% of the cycles; %llu other D2H requests\n",
+         static_cast<unsigned long long>(lookups), miss_share, static_cast<unsigned long long>(allocations),
+         read_share, share(writes, allocations), static_cast<unsigned long long>(partial), victim_share,
+         share(dirty, evictions), dirty_share, snoop_share, static_cast<unsigned long long>(other));
+
+  struct Bound {
+    const char *what;
+    double seen, least, most;
+  };
+  const Bound bounds[] = {
+      {"misses of the lookups", miss_share, 100.0 - kMissTolerance, 100.0},
+      {"reads of the allocations", read_share, 100.0 * kMixedReads - kReadTolerance,
+       100.0 * kMixedReads + kReadTolerance},
+      {"allocations that evicted an M line", dirty_share, 100.0 * (1.0 - kMixedReads) - kDirtyTolerance,
+       100.0 * (1.0 - kMixedReads) + kDirtyTolerance},
+      {"allocations that evicted a line", victim_share, kVictimLeast, 100.0},
+      {"cycles with a snoop", snoop_share, 100.0 * kMixedSnoopRate - kSnoopTolerance,
+       100.0 * kMixedSnoopRate + kSnoopTolerance},
+  };
+  bool ok = allocations > 0 && other == 0 && partial == writes;
+  for (const Bound &bound : bounds) ok = ok && bound.seen >= bound.least && bound.seen <= bound.most;
+  printf("mix: %s against the definition (misses at least %.0f%%, reads %.0f%% and M victims %.0f%% of the "
+         "allocations within %.0f and %.0f points, victims at least %.0f%% of the allocations, snoops %.0f%% "
+         "within %.0f point)\n",
+         ok ? "PASS" : "FAIL", 100.0 - kMissTolerance, 100.0 * kMixedReads, 100.0 * (1.0 - kMixedReads),
+         kReadTolerance, kDirtyTolerance, kVictimLeast, 100.0 * kMixedSnoopRate, kSnoopTolerance);
+  if (allocations == 0) errors().fail(b.cycle(), "mix", "no allocation in the window");
+  if (other) errors().fail(b.cycle(), "mix", "%llu D2H requests outside the mix", static_cast<unsigned long long>(other));
+  if (partial != writes)
+    errors().fail(b.cycle(), "mix", "%llu of %llu ownership writes were full lines",
+                  static_cast<unsigned long long>(writes - partial), static_cast<unsigned long long>(writes));
+  for (const Bound &bound : bounds)
+    if (bound.seen < bound.least || bound.seen > bound.most)
+      errors().fail(b.cycle(), "mix", "%s %.1f%%, outside %.1f%% to %.1f%%", bound.what, bound.seen, bound.least,
+                    bound.most);
+}
+
+bool body_mixed(Context &ctx, Bench &b) {
+  HostModel &h = b.host;
+  h.window_start = h.window_end = ~0ull;
+  if (!b.run_until([&] { return h.stats.reads >= kMixedWarmup; }, 4 * kMixedWarmup, "the warm-up allocations"))
+    return false;
+  printf("mix: warm-up of %llu allocations ended at cycle %llu\n", static_cast<unsigned long long>(h.stats.reads),
+         static_cast<unsigned long long>(b.cycle()));
+
+  PerfCounts before, after;
+  if (!read_perf(b, &before)) return false;
+  h.window_start = b.cycle();
+  h.window_end = h.window_start + ctx.cycles;
+  b.run(ctx.cycles);
+  if (!read_perf(b, &after)) return false;
+  check_mix(b, before, after);
+  return !b.fatal();
 }
 
 void configure_race(Context &ctx, CsrSettings &csr) { csr.clean_policy = static_cast<int>(ctx.rng.below(3)); }
@@ -607,8 +711,8 @@ const std::vector<Scenario> &scenarios() {
        setup_link_down_mid_traffic, body_link_down_mid_traffic},
       {"hit_burst", "4 KiB read bursts that hit, into one port", 8192, 0.0, nullptr,
        setup_hit_burst, body_hit_burst},
-      {"mixed", "read misses, dirty evictions, weak writes and snoops", 60000, 0.1, nullptr,
-       setup_mixed, nullptr},
+      {"mixed", "read and partial ownership-write misses after a warm-up, 40% dirty victims, snoops", 30000, 0.1,
+       nullptr, setup_mixed, body_mixed},
       {"evict_snoop_race", "snoops meeting evicts of the same line", 30000, 0.1, configure_race,
        setup_evict_snoop_race, nullptr},
       {"wo_fence", "weak writes, then a descriptor on an ordered ID", 20000, 0.0,
