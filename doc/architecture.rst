@@ -968,7 +968,7 @@ Budgets
   lines per cycle with balanced banks. The 92% target leaves at most 23 cycles of overhead.
 - Write trackers: 64 trackers over a write round trip of 200 to 900 ns give at most 0.67 lines per cycle of D2H write
   data, and about 0.27 at the 550 ns mean. The D2H half of the mixed target cannot be met at those latencies, and
-  neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.28 write trackers per
+  neither can the H2D half, because 40% dirty victims at 0.8 installs per cycle need about 0.32 write trackers per
   cycle. Both are known issues. The banks hold 4 to 16 of the 80 entries (the victim registers, and under writes
   also the write registers and up to two claims each), so under a full write load the spare entries that let an
   evict wait for a CQID are used up, and the 64 CQIDs and the 64 usable entries bound the same figure.
