@@ -74,4 +74,4 @@ for unit in $units; do
   echo $((SECONDS - start)) > "$work/$unit.seconds"
 done
 
-python3 syn/pnr_report.py "$work" $units
+python3 syn/pnr_report.py --commit "$(git rev-parse HEAD)" "$work" $units

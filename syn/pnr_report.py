@@ -2,6 +2,7 @@
 """Per-unit layout table from the OpenROAD flow reports of make pnr."""
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -160,9 +161,10 @@ def attempt_row(base, unit):
 
 
 # ONE ROW PER UNIT
-# scripts/pnr.sh moves each earlier attempt of a unit whole to attempts/<unit>.<n>. A unit is shown by its
-# latest passing attempt, else by the attempt that went furthest, with the count of attempts that ended
-# on their own.
+# scripts/pnr.sh moves each earlier attempt of a unit whole to attempts/<unit>.<n>. The verdict of a unit comes
+# only from its attempts on the current commit: the latest passing one, else the one that went furthest. A commit
+# recorded with "+" ran on uncommitted changes and matches no commit. A unit with no pass on the current commit
+# has the best attempt of other commits printed under it as an earlier row, which never counts.
 def attempt_bases(work, unit):
     earlier = []
     for path in (work / "attempts").glob(f"{unit}.*"):
@@ -180,28 +182,66 @@ def progress(row, ended):
     return (ended == "passed", {"routed": "9", "none": "0"}.get(step, step))
 
 
-def unit_row(work, unit):
-    attempts = [attempt_row(base, unit) for base in attempt_bases(work, unit)]
-    if not attempts:
-        return [unit, "-", "0"] + ["-"] * (len(HEADER) - 5) + ["none", "FAIL (not run)"]
+def on_commit(row, current):
+    commit = row[HEADER.index("commit")]
+    if commit in ("", "-") or commit.endswith("+"):
+        return False
+    return current.startswith(commit) or commit.startswith(current)
+
+
+def best_of(attempts):
     counted = sum(1 for _, ended in attempts if ended in ("passed", "failed"))
     best = max(range(len(attempts)), key=lambda index: (progress(*attempts[index]), index))
-    row = attempts[best][0]
+    row = list(attempts[best][0])
     row[HEADER.index("attempts")] = str(counted)
     return row
 
 
+def unit_rows(work, unit, current):
+    attempts = [attempt_row(base, unit) for base in attempt_bases(work, unit)]
+    now = [attempt for attempt in attempts if on_commit(attempt[0], current)]
+    before = [attempt for attempt in attempts if not on_commit(attempt[0], current)]
+    if now:
+        verdict = best_of(now)
+    else:
+        verdict = [unit, "-", "0"] + ["-"] * (len(HEADER) - 5) + ["none", f"FAIL (not run on {current[:7]})"]
+    rows = [verdict]
+    if before and verdict[-1] != "PASS":
+        earlier = best_of(before)
+        earlier[0] = "  earlier"
+        earlier[-1] = f"({earlier[-1]})"
+        rows.append(earlier)
+    return rows
+
+
 def main():
-    work = Path(sys.argv[1])
-    units = sys.argv[2:]
-    rows = [unit_row(work, unit) for unit in units]
-    failed = sum(1 for row in rows if row[-1] != "PASS")
+    arguments = sys.argv[1:]
+    current = None
+    if arguments[:1] == ["--commit"]:
+        current, arguments = arguments[1], arguments[2:]
+    if current is None:
+        head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=Path(__file__).resolve().parent,
+                              capture_output=True, text=True)
+        current = head.stdout.strip() if head.returncode == 0 else None
+    if len(arguments) < 2 or not current or not re.fullmatch(r"[0-9a-f]{7,40}", current):
+        print("usage: pnr_report.py [--commit <hash of the current commit>] <work folder> <unit>...")
+        return 1
+    work = Path(arguments[0])
+    units = arguments[1:]
+    rows = []
+    failed = 0
+    for unit in units:
+        unit_table = unit_rows(work, unit, current)
+        failed += unit_table[0][-1] != "PASS"
+        rows.extend(unit_table)
     widths = [max(len(r[i]) for r in [HEADER] + rows) for i in range(len(HEADER))]
     for row in [HEADER] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     if any(row[HEADER.index("WC setup ps")].endswith("*") for row in rows):
         print("* WC estimate of the last step that finished, before routing")
-    print(f"pnr: {len(units) - failed} passed, {failed} failed")
+    if any(row[0] == "  earlier" for row in rows):
+        print("earlier: best attempt of the unit on other commits or on uncommitted changes, not a verdict")
+    print(f"pnr: {len(units) - failed} passed, {failed} failed or not run on {current[:7]}")
     return 1 if failed else 0
 
 
