@@ -20,6 +20,7 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -digits
 # Structures that the worst paths can hide, each reported alone. A pattern that matches nothing is written as such,
 # and report.py fails on it, so a renamed structure is noticed.
 set named_paths {
+  {reset_release {ports rst_n} {}}
   {snoop_response_pick {cells u_snp.u_rsp_age.*} {}}
   {link_state_to_tag_s3 {cells u_maint.recover_state*} {cells u_tag.g_bank*.u_bank.*}}
   {tag_s2_compare_with_forwarding {} {cells {u_tag.g_bank*.u_bank.s3?* u_tag.g_bank*.u_bank.u_arrays.s3_*}}}
@@ -37,6 +38,9 @@ proc named_objects {spec} {
   lassign $spec kind pattern
   if {$kind eq "cells"} {
     return [get_cells -quiet $pattern]
+  }
+  if {$kind eq "ports"} {
+    return [get_ports -quiet $pattern]
   }
   return [get_pins -quiet $pattern]
 }

@@ -17,18 +17,14 @@ set_clock_uncertainty 50 [get_clocks clk]
 set port_max_delay [expr {0.30 * $clk_period}]
 set port_min_input_delay [expr {0.10 * $clk_period}]
 set port_min_output_delay 20
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max $port_max_delay -clock clk $data_inputs
 set_input_delay -min $port_min_input_delay -clock clk $data_inputs
 set_output_delay -max $port_max_delay -clock clk [all_outputs]
 set_output_delay -min $port_min_output_delay -clock clk [all_outputs]
 
-# The reset comes from a synchronizer next to the block and is a false path through the whole flow, so
-# the resizer buffers its fanout for slew and capacitance only. Whether every flop of a unit leaves reset
-# in the same cycle is not checked by this layout.
-set_input_delay -max $port_max_delay -clock clk [get_ports rst_n]
-set_input_delay -min $port_min_input_delay -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+# rst_n comes from the block port and is timed like the data inputs, because the synchronous reset
+# reaches every flop through logic on its D pin and every flop must see the release in the same cycle.
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
