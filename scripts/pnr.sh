@@ -45,7 +45,7 @@ for unit in $units; do
   # The flow's sub-makes read the config again at every step, so each layout runs on its own copy and an
   # edit in syn/ never reaches a layout that is already running.
   mkdir -p "$config"
-  cp syn/unit.mk syn/unit.sdc syn/canonicalize.tcl syn/asap7_macros.sv syn/unit_sta.tcl "$config/"
+  cp syn/unit.mk syn/unit.sdc syn/unit_links.txt syn/canonicalize.tcl syn/asap7_macros.sv syn/unit_sta.tcl "$config/"
   for floorplan in syn/"$unit".floorplan.mk syn/"$unit".macros.tcl; do
     [ -f "$floorplan" ] && cp "$floorplan" "$config/"
   done

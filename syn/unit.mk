@@ -13,6 +13,7 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(#\|$$\|+\
 export VERILOG_DEFINES = -D INY_ASAP7 -D INY_CACHE_256K
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SDC_FILE = $(SYN_DIR)/unit.sdc
+export INY_UNIT_LINKS = $(SYN_DIR)/unit_links.txt
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl

@@ -4,27 +4,62 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
-# A unit port faces another unit in the same clock. The maximum input and output delays are 30% of the
-# period each, so a path from a unit's register to its output, or from its input to a register, has 70% of
-# the cycle, and a shallow path straight from an input to an output (valid to ready, for example) still has
-# 40%. The paths between units are timed whole in the flat run of make synth, which decides them.
-# The minimum input delay is 10% of the period, because the neighbour's registers sit behind a clock tree like this
-# unit's, so its data leaves at least that plus a clock-to-output after the ideal edge. With only a clock-to-output,
-# every port-to-register path needs the hold buffers of a whole tree. Note that the figure is fixed while the tree is
-# not: a unit of 30,000 cells has about 210 ps of insertion delay at BC and 330 to 360 ps at WC, so each of its
-# inputs that reaches a register without logic still needs about 140 ps of hold buffers at WC.
-# The minimum output delay is the receiver's hold time.
-set port_max_delay [expr {0.30 * $clk_period}]
-set port_min_input_delay [expr {0.10 * $clk_period}]
-set port_min_output_delay 20
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $port_max_delay -clock clk $data_inputs
-set_input_delay -min $port_min_input_delay -clock clk $data_inputs
-set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min $port_min_output_delay -clock clk [all_outputs]
+# Every link between two units has one time point within the cycle, 50% unless syn/unit_links.txt gives
+# another. The sender's maximum output delay is the period less the time point and the receiver's maximum
+# input delay is the time point, so a path across any chain of units, through a unit from input to output
+# included, adds up to one cycle. A link that a unit passes on combinationally takes an earlier point on its
+# way in and a later one on its way out, as the table gives.
+# Block ports (the "block" rows of the table, and rst_n) take the 40% of syn/iny_dcoh.sdc on either side.
+# rst_n is timed like the data inputs, because the synchronous reset reaches every flop through logic on
+# its D pin and every flop must see the release in the same cycle.
+set default_point 0.50
+set block_delay [expr {0.40 * $clk_period}]
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max [expr {$default_point * $clk_period}] -clock clk $inputs
+set_output_delay -max [expr {(1.0 - $default_point) * $clk_period}] -clock clk [all_outputs]
+set_input_delay -max $block_delay -clock clk [get_ports rst_n]
 
-# rst_n comes from the block port and is timed like the data inputs, because the synchronous reset
-# reaches every flop through logic on its D pin and every flop must see the release in the same cycle.
+# A table row that matches no port of this unit stops the run, so a renamed port is noticed.
+set links [open $::env(INY_UNIT_LINKS) r]
+while {[gets $links line] >= 0} {
+  if {[regexp {^\s*(#|$)} $line]} {
+    continue
+  }
+  lassign $line unit pattern point
+  if {$unit ne $::env(DESIGN_NAME)} {
+    continue
+  }
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    error "unit_links: $unit has no port $pattern"
+  }
+  foreach port $ports {
+    set in [expr {[get_property $port direction] eq "input"}]
+    if {$point eq "block"} {
+      set delay $block_delay
+    } elseif {$in} {
+      set delay [expr {$point / 100.0 * $clk_period}]
+    } else {
+      set delay [expr {(1.0 - $point / 100.0) * $clk_period}]
+    }
+    if {$in} {
+      set_input_delay -max $delay -clock clk $port
+    } else {
+      set_output_delay -max $delay -clock clk $port
+    }
+  }
+}
+close $links
+
+# HOLD
+# Every input may change 280 ps after the ideal edge and every output must not change before then, so the
+# sender's own run checks what the receiver assumes. The figure lies between the launch of a 30,000-cell
+# unit at BC (about 210 ps of clock insertion delay plus clock-to-output) and its capture at WC (330 to 360
+# ps plus uncertainty and hold time), so each side of a register-to-register link carries about half of the
+# hold margin that laying the units out apart costs.
+set port_min_delay 280
+set_input_delay -min $port_min_delay -clock clk $inputs
+set_output_delay -min [expr {-$port_min_delay}] -clock clk [all_outputs]
 
 set_load 2 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
