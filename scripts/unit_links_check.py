@@ -93,7 +93,7 @@ unit_map = {}  # (unit, port) -> set(links)
 def add(unit, port, link):
     unit_map.setdefault((unit, port), set()).add(link)
 
-# top-level instances
+# RTL CONNECTIONS
 wrapper_conns = {}
 for mod, inst, conns in instances(top):
     if mod in WRAPPERS:
@@ -174,7 +174,7 @@ def link_of(unit, port):
 
 def main():
     if len(sys.argv) != 2:
-        print("usage: unit_links_check.py <folder with <unit>/1_2_yosys.v of every unit>")
+        print("usage: unit_links_check.py <flow work folder of make pnr, with every unit synthesized>")
         return 1
     netlists = Path(sys.argv[1])
     points = {}
@@ -189,7 +189,7 @@ def main():
     errors = []
     links = {}
     for unit in UNITS:
-        path = netlists / unit / "1_2_yosys.v"
+        path = netlists / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
         if not path.is_file():
             print(f"unit_links_check: missing netlist {path}")
             return 1
