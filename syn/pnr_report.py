@@ -162,8 +162,9 @@ def attempt_row(base, unit):
 
 # ONE ROW PER UNIT
 # scripts/pnr.sh moves each earlier attempt of a unit whole to attempts/<unit>.<n>. The verdict of a unit comes
-# only from its attempts on the current commit: the latest passing one, else the one that went furthest. A commit
-# recorded with "+" ran on uncommitted changes and matches no commit. A unit with no pass on the current commit
+# only from its attempts on the current commit, or on an earlier one whose layout inputs are the same: the latest
+# passing one, else the one that went furthest. The row keeps the commit the attempt ran on. A commit recorded
+# with "+" ran on uncommitted changes and matches no commit. A unit with no pass on the current commit
 # has the best attempt of other commits printed under it as an earlier row, which never counts.
 def attempt_bases(work, unit):
     earlier = []
@@ -182,11 +183,21 @@ def progress(row, ended):
     return (ended == "passed", {"routed": "9", "none": "0"}.get(step, step))
 
 
+# Everything a unit layout reads: the design without its checkers, the flow files and the script.
+LAYOUT_INPUTS = ["rtl", ":(exclude)rtl/chk", "syn", ":(exclude)syn/pnr_report.py", "scripts/pnr.sh"]
+
+
 def on_commit(row, current):
     commit = row[HEADER.index("commit")]
     if commit in ("", "-") or commit.endswith("+"):
         return False
-    return current.startswith(commit) or commit.startswith(current)
+    if current.startswith(commit) or commit.startswith(current):
+        return True
+    same = subprocess.run(["git", "diff", "--quiet", commit, current, "--"] + LAYOUT_INPUTS,
+                          cwd=Path(__file__).resolve().parent, capture_output=True)
+    if same.returncode > 1:
+        raise ValueError(f"git diff of {commit} and {current} failed: {same.stderr.decode().strip()}")
+    return same.returncode == 0
 
 
 def best_of(attempts):
