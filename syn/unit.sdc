@@ -7,7 +7,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Every link between two units has one time point within the cycle, 50% unless syn/unit_links.txt gives
 # another. The sender's maximum output delay is the period less the time point and the receiver's maximum
 # input delay is the time point, so a path across any chain of units, through a unit from input to output
-# included, adds up to one cycle. A link that a unit passes on combinationally takes an earlier point on its
+# included, adds up to one cycle. scripts/unit_links.py writes the table from the unit synthesis of make
+# pnr and checks it with --check. A link that a unit passes on combinationally takes an earlier point on its
 # way in and a later one on its way out, as the table gives.
 # Block ports (the "block" rows of the table, and rst_n) take the 40% of syn/iny_dcoh.sdc on either side.
 # rst_n is timed like the data inputs, because the synchronous reset reaches every flop through logic on
