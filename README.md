@@ -47,8 +47,9 @@ and `doc/test_plan.rst` lists the tests. `sw/iny_dcoh_regs.h` has the register o
   Illegal host messages are logged and dropped and never change a tracker.
 - Tracker timeouts from TIMEOUT_TICK. A timed-out tracker is orphaned: its AXI operation fails at once, its CQID
   stays reserved, and the late answer is applied as usual.
-- Recovery after reset and link-down: state sweep with every M line counted in DIRTY_LOST, abort of every tracker,
-  ports open after the sweep, SLVERR for operations accepted before the link is active.
+- Recovery after reset and link-down: abort of every tracker, state sweep, every M line and every DirtyEvict or
+  completed write whose data was not yet sent counted in DIRTY_LOST, ports open after the sweep, SLVERR for
+  operations accepted before the link is active.
 
 ## Build and test
 
@@ -86,10 +87,10 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | measure | make target, test | result | target |
 | --- | --- | --- | --- |
 | Streaming reads, four ports, 600 ns, no snoops, H2D data | `make test`, `stream_rd_bw` | 25.37 GB/s, 93.3% | 92%, PASS |
-| Mixed load, H2D / D2H data | `make test`, `mixed_bw` | 82.5% / 27.8% | 80%, PASS / MISS |
-| Mixed load with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 89.8% / 54.4% | 80%, PASS / MISS |
-| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 14 cycles | 16 / 64, PASS |
-| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 10 / 15 cycles | 16 / 64, PASS |
+| Mixed load as the specification's Targets define it, H2D / D2H data | `make test`, `mixed_bw` | 66.5% / 26.5% (100.0% misses, 60.1% reads, 39.9% of the allocations evicting an M line) | 80%, MISS / MISS |
+| Same mix with 200 ns write answers, H2D / D2H | `make test`, `mixed_wr_200` | 98.4% / 38.7% | 80%, PASS / MISS |
+| Snoop latency under the mixed load | `make test`, `mixed_bw` | 10 / 18 cycles | 16 / 64, PASS |
+| Same, 200 ns write answers | `make test`, `mixed_wr_200` | 8 / 23 cycles | 16 / 64, PASS |
 | Same, partial writes hitting M in every bank | `make test`, `rmw_snoop_lat_1` | 7 / 7 cycles | 16 / 64, PASS |
 | Same, snoops aimed at pending fills | `make test`, `snoop_fill_1` | 9 / 57 cycles | 16 / 64, PASS |
 | Same, fills of one set snooped at their GO beside snoops of cached lines | `make test`, `snoop_burst_set_1` | 12 / 31 cycles | 16 / 64, PASS |
@@ -119,9 +120,9 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 
 | item | reason |
 | --- | --- |
-| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9). Measured 27.7% in `mixed_bw` and 54.5% in `mixed_wr_200`. |
+| Mixed load, H2D half (target 80%) | 66.5% in `mixed_bw`. The 64 write CQIDs limit it. With 40% of the allocations evicting an M line, 0.8 installs per cycle need 0.32 DirtyEvicts per cycle, while 64 CQIDs over the measured 238-cycle write round trip carry about 0.27, which allows at most 0.67 installs per cycle. In the run the CQIDs are bound 62.6 of 64 on average and the write trackers busy 78.1 of 80, while the read trackers are 164 of 256 busy, and a read miss waits 43.6 cycles on average for a write tracker. With 200 ns write answers (`mixed_wr_200`) the figure is 98.4%. |
+| Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9): 26.5% in `mixed_bw`. In this mix D2H data comes only from the M victims, which are 40% of the allocations, and the snoops forward no data, so D2H cannot exceed 40% of the install rate whatever the trackers: 38.7% in `mixed_wr_200`. |
 | Snoop latency in `go_snoop_r3_2` | 64 cycles at the 99.9th percentile of all snoops, exactly the target, with no margin (seeds 3 to 5 of the same command line give 63, 62 and 64). The test snoops lines at their GO with H2D Rsp stalled, so fast responses of snoops that overtook their GO are ready at D2H Rsp in nearly every cycle. The first attempt at this target, installs in the order the fills became complete, left it at 80. The second gives the waiting class its turn at D2H Rsp after 2 fast responses instead of 8 (design review M1 to M8): 68 cycles with 4, 64 with 2. With 2 the specification's fast bound holds 16 cycles for a host with three snoops outstanding, parked ones not counted, or four with parked ones, where 8 allowed five. Tests that keep more snoops queued than that (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`, `rsp_wait_turn_1`) exceed 16 cycles with no fill pending while staying within their class bounds. Only `rsp_wait_turn_1` tells the turn values apart at the ports; the class bounds of the other tests also pass with a turn of 8. |
-| Snoop figures of this release | Against the release before, with the tag write stage, the install order and the harness's new fill-pending window together: the 99.9th percentile of all snoops went from 52 to 57 cycles in `snoop_fill_1`, from 15 to 17 in `set_stream_1` and from 14 to 15 in `mixed_wr_200`, and the no-fill-pending maximum of `snoop_burst_set_1` from 11 to 12, all within their targets. The mixed-load H2D figure of `mixed_bw` went from 82.8% to 82.5%. The harness now counts a snoop as having a fill pending only when a GO of its line came before its D2H Rsp and the fill's install window was still open at its H2D Req, so the no-fill-pending figures are not measured as before. With the tag change alone more snoops parked in `snoop_fill_1` (61 against 54 in the waiting class); the cause was not found. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | -186.2 ps worst setup slack and -39.3 ns in all on the full build of commit 6401910. Every one of its 256 failing endpoints lies on the write trackers' pull pick: the lowest-one pick of the 80-entry round robin (`request & ~(request - 1)`, which the flow maps as a ripple borrow chain), the encode of the grant, its compare with the snoop indices and the take back into the pull flags (and the tag banks' pull-committed flags). The pull take now masks the one-hot grant with the decoded snoop indices, and every wide lowest-one pick (`iny_rr_arb`, `iny_d2h_arb`, `iny_mshr_pick`, `iny_tag_sweep`) is a prefix OR (`iny_lowest_one`, proved equal to the subtract form at every width used). The synth step of `make pnr` for `iny_wb_issue` alone with OpenSTA and `syn/unit.sdc` moves the pull path from -197.2 to +162.4 ps with the area mapping of `make synth`, but `make synth` has not run on the change. The `head_filled` registers of `iny_axi_in_rd`, which failed by 50 ps in the run before, passed by +3.9 ps in this one; the head slot of the R select is now a register, so those reads start at a flop. The prefix levels carry `keep`, which costs about 2,200 cells in `iny_wb_issue`. The 128-slot free pick of `iny_axi_in_rd` (`issue_slot`) is still a ripple. Whether the full build now meets 425 MHz is for the next `make synth` to show. |
 | `make pnr` | Routed and passing at both corners: `iny_wb_alloc` (on this release's RTL), `iny_d2h_arb`, `iny_ord` and `iny_axi_in_lanes` (on earlier RTL of their own that has not changed since; `rtl/iny_pkg.sv` changed only by added types and functions). `iny_data_bank` failed twice and is listed with its best run: the second attempt, with its RAMs in two facing columns (`syn/columns.macros.tcl`) at density 0.30, placed with congestion 1.05 and stopped in clock tree synthesis (RSZ-0060) after 12,006 hold buffers, with 6,106 endpoints failing hold at WC (estimate +109 ps setup, -27 ps hold). The macro clock pins no longer arrive late (clock arrival 629 to 974 ps at WC, macro to register skew about 345 ps); the failing hold paths now run from ports, whose 235 ps minimum input delay lies far below the clock insertion delay of this die (`inject` to the `write_inject` register -588 ps, `inject_flip` through the ECC encode to a macro data pin -512 ps), so the floorplan alone cannot fix it. The first attempt failed detailed placement (DPL-0033) on a blockage that covered rows. `iny_mshr_bank` with its macros in two facing columns passed detailed placement (largest move 11.5 um, 38 um before), clock tree synthesis and global routing (WC estimate +50 / 0 ps after 7,448 hold buffers), and was stopped in detailed routing at 20.2 GB, far above the 11 GB assumed; a detailed route of it needs the machine alone. `iny_tag_bank` was stopped in global routing on its first run; it fails setup on the path from input `wt_weak_recall` to output `wt_return_valid` (-537 ps after clock tree synthesis against the port-to-port budget of `syn/unit.sdc`), which needs an RTL change, and its macro placer again packed RAMs 4 um apart. `iny_wb_retire` (26,048 cells) was stopped in detailed routing for time. `iny_axi_in_wr`, `iny_maint`, `iny_h2d_in`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_entry`, `iny_snp`, `iny_axi_in_rd` and `iny_wb_lines` have not run on this release. The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
