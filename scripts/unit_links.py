@@ -3,6 +3,7 @@
 
 usage: unit_links.py [--check] <flow work folder of make pnr, with every unit synthesized>
 """
+import math
 import os
 import re
 import subprocess
@@ -321,22 +322,37 @@ def solve(links, rows):
 
     # Paths that cannot fit in one cycle are dropped one at a time, the longest of each positive cycle first.
     # iny_tag_bank and iny_maint go first, as the units with the slack to rework their ports.
+    dropped = []
     while longest(nodes, cons) is None:
         paths = [why for why in positive_cycle(nodes, cons) if PATH.search(why)]
         worst = max(paths, key=lambda why: (why.split()[0] in ("iny_tag_bank", "iny_maint"), float(why.split()[-1])))
         print(f"unit_links: dropped {worst}")
+        dropped += [x for x in cons if x[3] == worst]
         cons = [x for x in cons if x[3] != worst]
 
-    # Fix the tightest node first, at the grid point nearest the middle of the cycle.
+    # Fix the tightest node first, at the grid point nearest the middle of the cycle. A link whose receiver
+    # was dropped takes instead the earliest point its senders allow, rounded up to a whole percent, which
+    # leaves the failing receiver the most time.
+    failing = {}
+    for link, _, _, why in dropped:
+        if re.search(r" in2reg \d+$", why) and link not in failing:
+            failing[link] = why
     fixed = list(cons)
     points = {"0": 0.0}
     while len(points) < len(nodes):
         early, late = longest(nodes, fixed), longest(nodes, fixed, forward=False)
         node = min((n for n in nodes if n not in points), key=lambda n: (late[n] - early[n], n))
-        grid = [k * (STEP * PERIOD) for k in range(round(1 / STEP) + 1)]
-        grid = [t for t in grid if early[node] - 1e-6 <= t <= late[node] + 1e-6]
-        middle = 0.5 * PERIOD
-        points[node] = min(grid, key=lambda t: abs(t - middle)) if grid else min(max(middle, early[node]), late[node])
+        if node in failing:
+            points[node] = math.ceil(100 * early[node] / PERIOD - 1e-6) * PERIOD / 100
+            if points[node] > late[node] + 1e-6:
+                fail(f"{node}: the earliest whole percent {100 * points[node] / PERIOD:g} is past the latest "
+                     f"point its other ends allow, {100 * late[node] / PERIOD:.1f}")
+        else:
+            grid = [k * (STEP * PERIOD) for k in range(round(1 / STEP) + 1)]
+            grid = [t for t in grid if early[node] - 1e-6 <= t <= late[node] + 1e-6]
+            middle = 0.5 * PERIOD
+            points[node] = (min(grid, key=lambda t: abs(t - middle)) if grid
+                            else min(max(middle, early[node]), late[node]))
         fixed += [("0", node, points[node], "fix"), (node, "0", -points[node], "fix")]
 
     tightest = {}
@@ -346,11 +362,20 @@ def solve(links, rows):
             for node in (a, b):
                 if node != "0":
                     tightest[node] = min(tightest.get(node, (slack, why)), (slack, why))
+    for link, why in failing.items():
+        senders = [(points[a] + c, other) for a, b, c, other in cons if b == link and PATH.search(other)]
+        tightest[link] = (0, (max(senders)[1] if senders else None, why))
     return {n: round(100 * points[n] / PERIOD, 1) for n in nodes[1:]}, {n: why for n, (_, why) in tightest.items()}
 
 
 # TABLE
 def reason(why):
+    if isinstance(why, tuple):
+        sender, receiver = why
+        unit, port, _, delay = receiver.split()
+        if sender is None:
+            return f"{unit} needs {delay} ps from {port} to its registers, so {unit} fails on this link"
+        return f"{reason(sender)}, and {unit} {delay} ps from {port} to its registers, so {unit} fails on this link"
     if match := re.match(r"(\S+) (\S+)->(\S+) in2out (\d+)", why):
         return f"{match[1]} passes {match[2]} to {match[3]} in {match[4]} ps"
     if match := re.match(r"(\S+) (\S+) in2reg (\d+)", why):
