@@ -100,9 +100,9 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
 | Reads of one bank beside weak writes streamed into it at the cap | `make test`, `weak_stream_reads_1` | 0.944 lines per cycle | 0.922 from the specification's rates, PASS |
-| Synthesis of the full build at 425 MHz, slow corner, data pins, ideal clock: worst setup slack, total | `make synth` (RTL of commit 6401910, before the prefix lowest-one picks, the one-hot pull take, the registered R head slot and the D2H Rsp turn of 2) | -186.2 ps, -39.3 ns; 1,064,308 cells, 650,321 um2, 402 macros, 34 minutes, 16.1 GB peak | 0 ps, MISS |
+| Synthesis of the full build at 425 MHz, slow corner, ideal clock, `rst_n` timed as a data input: worst setup slack, total | `make synth` (commit 2580428, whose RTL and synthesis files are those of this release) | +95.8 ps, 0 ns; 1,098,858 cells, 653,317 um2, 402 macros, 42 minutes, 15.5 GB peak | 0 ps, PASS |
 | Same, worst hold slack before clock tree synthesis | `make synth` | -65 ps | |
-| Named paths of `make synth`: snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same RTL) | +1,266 / +418 / +761 / +1,179 / +1,839 / +1,089 / +587 / +1,239 / +1,656 ps | 0 ps |
+| Named paths of `make synth`: reset release / snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same run) | +332 / +1,383 / +369 / +709 / +1,209 / +1,835 / +1,124 / +546 / +2,014 / +1,655 ps | 0 ps |
 | Unit layout, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` | 6,452 cells, +299 / +54, +617 / +2 ps, 0 DRC, 0 unrouted, 47 minutes | PASS |
 | Same | `make pnr`, `iny_axi_in_lanes` | 11,236 cells, +416 / +52, +669 / +1 ps, 0 DRC, 0 unrouted, 70 minutes, 4.6 GB | PASS |
 | Same | `make pnr`, `iny_wb_alloc` | 5,281 cells, +382 / +52, +653 / +1 ps, 0 DRC, 0 unrouted, 20 minutes, 3.0 GB | PASS |
@@ -124,7 +124,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9): 26.5% in `mixed_bw`. In this mix D2H data comes only from the M victims, which are 40% of the allocations, and the snoops forward no data, so D2H cannot exceed 40% of the install rate whatever the trackers: 38.7% in `mixed_wr_200`. |
 | Snoop latency in `go_snoop_r3_2` | 64 cycles at the 99.9th percentile of all snoops, exactly the target, with no margin (seeds 3 to 5 of the same command line give 63, 62 and 64). The test snoops lines at their GO with H2D Rsp stalled, so fast responses of snoops that overtook their GO are ready at D2H Rsp in nearly every cycle. The first attempt at this target, installs in the order the fills became complete, left it at 80. The second gives the waiting class its turn at D2H Rsp after 2 fast responses instead of 8 (design review M1 to M8): 68 cycles with 4, 64 with 2. With 2 the specification's fast bound holds 16 cycles for a host with three snoops outstanding, parked ones not counted, or four with parked ones, where 8 allowed five. Tests that keep more snoops queued than that (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`, `rsp_wait_turn_1`) exceed 16 cycles with no fill pending while staying within their class bounds. Only `rsp_wait_turn_1` tells the turn values apart at the ports; the class bounds of the other tests also pass with a turn of 8. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
-| Timing (`make synth`) | -186.2 ps worst setup slack and -39.3 ns in all on the full build of commit 6401910. Every one of its 256 failing endpoints lies on the write trackers' pull pick: the lowest-one pick of the 80-entry round robin (`request & ~(request - 1)`, which the flow maps as a ripple borrow chain), the encode of the grant, its compare with the snoop indices and the take back into the pull flags (and the tag banks' pull-committed flags). The pull take now masks the one-hot grant with the decoded snoop indices, and every wide lowest-one pick (`iny_rr_arb`, `iny_d2h_arb`, `iny_mshr_pick`, `iny_tag_sweep`) is a prefix OR (`iny_lowest_one`, proved equal to the subtract form at every width used). The synth step of `make pnr` for `iny_wb_issue` alone with OpenSTA and `syn/unit.sdc` moves the pull path from -197.2 to +162.4 ps with the area mapping of `make synth`, but `make synth` has not run on the change. The `head_filled` registers of `iny_axi_in_rd`, which failed by 50 ps in the run before, passed by +3.9 ps in this one; the head slot of the R select is now a register, so those reads start at a flop. The prefix levels carry `keep`, which costs about 2,200 cells in `iny_wb_issue`. The 128-slot free pick of `iny_axi_in_rd` (`issue_slot`) is still a ripple. Whether the full build now meets 425 MHz is for the next `make synth` to show. |
+| Timing (`make synth`) | The full build meets 425 MHz at the slow corner with +95.8 ps before placement, with an ideal clock and no wires. The worst paths run from `s<p>_axi_wvalid` to the upper address register of the write path (`w_upper_next`), then from the recovery state of `iny_maint` to the H2D readies. The hold figure (-64.9 ps) is before clock tree synthesis. The full build has not been placed, and the unit layouts (below) carry its timing after placement only as far as the link budgets of `syn/unit_links.txt` hold. |
 | `make pnr` | Routed and passing at both corners: `iny_wb_alloc` (on this release's RTL), `iny_d2h_arb`, `iny_ord` and `iny_axi_in_lanes` (on earlier RTL of their own that has not changed since; `rtl/iny_pkg.sv` changed only by added types and functions). `iny_data_bank` failed twice and is listed with its best run: the second attempt, with its RAMs in two facing columns (`syn/columns.macros.tcl`) at density 0.30, placed with congestion 1.05 and stopped in clock tree synthesis (RSZ-0060) after 12,006 hold buffers, with 6,106 endpoints failing hold at WC (estimate +109 ps setup, -27 ps hold). The macro clock pins no longer arrive late (clock arrival 629 to 974 ps at WC, macro to register skew about 345 ps); the failing hold paths now run from ports, whose 235 ps minimum input delay lies far below the clock insertion delay of this die (`inject` to the `write_inject` register -588 ps, `inject_flip` through the ECC encode to a macro data pin -512 ps), so the floorplan alone cannot fix it. The first attempt failed detailed placement (DPL-0033) on a blockage that covered rows. `iny_mshr_bank` with its macros in two facing columns passed detailed placement (largest move 11.5 um, 38 um before), clock tree synthesis and global routing (WC estimate +50 / 0 ps after 7,448 hold buffers), and was stopped in detailed routing at 20.2 GB, far above the 11 GB assumed; a detailed route of it needs the machine alone. `iny_tag_bank` was stopped in global routing on its first run; it fails setup on the path from input `wt_weak_recall` to output `wt_return_valid` (-537 ps after clock tree synthesis against the port-to-port budget of `syn/unit.sdc`), which needs an RTL change, and its macro placer again packed RAMs 4 um apart. `iny_wb_retire` (26,048 cells) was stopped in detailed routing for time. `iny_axi_in_wr`, `iny_maint`, `iny_h2d_in`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_entry`, `iny_snp`, `iny_axi_in_rd` and `iny_wb_lines` have not run on this release. The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
 | Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
 | `make gls`, `make xreset` | Both ran on the netlist of commit 6401910, before this release's RTL changes. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
@@ -138,7 +138,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
 | Tag-half wait of a snoop | A snoop waits at most three cycles for its tag half because S0 holds port and replayed AXI operations of the half while every operation in S1 to S3 may write it (design review K1). Replays are not held while a snoop waits for a free replay entry, because the replays free it, so one replayed allocation can add a fourth cycle there. No run has shown it. |
-| Tracker changes into the tag banks' S3 | The CLFlush retiring pick and `link_active` still reach S3 as shallow decodes of registers in `iny_clflush` and `iny_maint`, not from registers of their own. `link_state_to_tag_s3` has +503 ps. |
+| Tracker changes into the tag banks' S3 | The CLFlush retiring pick and `link_active` still reach S3 as shallow decodes of registers in `iny_clflush` and `iny_maint`, not from registers of their own, and the three CTRL fields reach the S3 decision straight from the CTRL register. `link_state_to_tag_s3` has +369 ps. |
 | Fill-pending window of the harness | The harness counts every fill of a bank that completed in the same cycle as ahead, because its records keep no lane, which widens the window by up to 5 cycles a fill (10 while timeout installs are due). The end-of-run snoop model still times the window of a late fill on an orphaned tracker from its last message, where the specification starts it when S0 takes the timeout install, so it could report a snoop there as over its bound. |
 | Operations failed on an orphaned tracker | The scoreboard checks the rule only in the tests that read the TIMEOUT record back, and for an evict it requires at least one parked write of the line to fail, not each of them. An operation waiting for a free read tracker, the victim register or a CLFlush grant when its line's tracker is orphaned is not marked and decides at its own replay. |
 | Write-tracker timeouts in bulk | The answers share the write trackers' two retire lanes and one error queue, so the specified bound grows by two cycles for every other write tracker timing out on the same tick, up to 8 x TIMEOUT_TICK + 174 cycles, and holds only while the host sends no illegal write-class H2D Rsp. `write_timeout_bulk_1` and `wr_timeout_bulk_1` check it. The timeout answers of one tick go lowest bound CQID first, one at a time, alternating with retirements. |
