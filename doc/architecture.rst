@@ -693,7 +693,8 @@ after one timeout instead of parking for ever.
    * - ``iny_wb_cam``
      - the lookup CAM of the four banks against the lines of the busy trackers
    * - ``iny_wb_issue``
-     - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data
+     - request offer, CQID free vector and binding, data buffer, pull and snoop data to D2H Data, and in
+       ``iny_wb_unsent`` a record of each message not yet transferred
    * - ``iny_wb_retire``
      - the two retire lanes, timeout answers, completions, CQID return and the error queue
 
@@ -750,8 +751,9 @@ yet, still gets SLVERR. The races around the extra cycle resolve as follows:
 TIMEOUT and DIRTY_LOST events enter the unit's error queue, which drains one event a cycle, and a lane picks a
 timeout or a dirty-lost retirement only while the queue has room. An event reaches the queue two cycles after its
 pick, and the room is registered a cycle before the pick. It therefore counts the queue, the event stage and the
-events of the registered picks, and reserves the answers of the current cycle and every push (four) of each of the
-next two cycles. A pick is allowed while that count is at most 6 of the 16 entries, which still keeps the queue
+events of the registered picks, and reserves the answers of the current cycle and every push (five: two answer
+lanes, two retire lanes and discarded pull data) of each of the next two cycles. A pick is allowed while that count
+is at most 4 of the 16 entries, which still keeps the queue
 from running dry while events wait. When many trackers time out on one tick the answers therefore leave at about one
 a cycle, within the two cycles per tracker that the interface specification allows.
 
@@ -842,7 +844,12 @@ A write-tracker request counts as issued only when the D2H scheduler takes it, w
 hand. Until then a snoop can still cancel it. To keep the take out of the snoop's cycle, the write-tracker unit drops
 its request valid in a cycle when a bank names the offered tracker. This is the one internal source whose valid may
 fall before it is taken, and the scheduler decides on each cycle's valid alone. A pull is committed when its data is
-read into the write-tracker unit's own output queue, which always sends it.
+read into the write-tracker unit's own output queue, which always sends it. The tracker may retire before that
+data transfers, so ``iny_wb_unsent`` keeps a record of each message in the queue and in the D2H Data stage.
+PERF_PULLS counts a pull message when it transfers at the port. When recovery discards a DirtyEvict pull with
+Bogus 0, or the pull of a strong or weak write whose tracker retired with OKAY, its line goes to the error queue
+as DIRTY_LOST, through the same room check as the retire lanes. Pull data still in a busy tracker is counted at
+its abort as before.
 
 Flow control and deadlock
 -------------------------
