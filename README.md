@@ -67,7 +67,7 @@ they are missing, checks the tools, and runs the test command, `make coverage`, 
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, compiled together behind a run-time selector in one copy of `rtl/`, each run against its own test (`dv/mutants/run.sh --compare ID...` also builds rows alone and compares the verdicts) |
 | `make rumur` | the two Murphi models (outside CI) |
 | `make synth` | the full 1 MiB build through the OpenROAD flow's synthesis for ASAP7, then OpenSTA at the slow corner at 425 MHz: cells, area, slack, the 20 worst paths, named paths, run time and peak memory (outside CI) |
-| `make pnr` | the OpenROAD flow to routing for each unit of the 256 KiB build alone (`syn/unit.mk`, `syn/unit.sdc`), OpenSTA at both corners, one table row per unit (outside CI) |
+| `make pnr` | the OpenROAD flow to routing for each unit of the 256 KiB build alone (`syn/unit.mk`, `syn/unit.sdc`, `syn/unit_links.txt`), OpenSTA at both corners, one table row per unit; fails unless every unit passes on the current design and flow files (outside CI) |
 | `make gls` | the 256 KiB netlist in the harness with every ASAP7 cell replaced by its Liberty function and the `dv/gls` macro models, running `rw_one_line_1` and `rw_many_sets_1`, after each used cell's function is compared with the PDK's own model in Icarus (outside CI) |
 | `make xreset` | the same netlist in Icarus from X, checking that every watched control output is known after reset (outside CI) |
 
@@ -126,7 +126,8 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | The full build meets 425 MHz at the slow corner with +95.8 ps before placement, with an ideal clock and no wires. The worst paths run from `s<p>_axi_wvalid` to the upper address register of the write path (`w_upper_next`), then from the recovery state of `iny_maint` to the H2D readies. The hold figure (-64.9 ps) is before clock tree synthesis. The full build has not been placed, and the unit layouts (below) carry its timing after placement only as far as the link budgets of `syn/unit_links.txt` hold. |
 | `make pnr` | Routed and passing at both corners: `iny_wb_alloc` (on this release's RTL), `iny_d2h_arb`, `iny_ord` and `iny_axi_in_lanes` (on earlier RTL of their own that has not changed since; `rtl/iny_pkg.sv` changed only by added types and functions). `iny_data_bank` failed twice and is listed with its best run: the second attempt, with its RAMs in two facing columns (`syn/columns.macros.tcl`) at density 0.30, placed with congestion 1.05 and stopped in clock tree synthesis (RSZ-0060) after 12,006 hold buffers, with 6,106 endpoints failing hold at WC (estimate +109 ps setup, -27 ps hold). The macro clock pins no longer arrive late (clock arrival 629 to 974 ps at WC, macro to register skew about 345 ps); the failing hold paths now run from ports, whose 235 ps minimum input delay lies far below the clock insertion delay of this die (`inject` to the `write_inject` register -588 ps, `inject_flip` through the ECC encode to a macro data pin -512 ps), so the floorplan alone cannot fix it. The first attempt failed detailed placement (DPL-0033) on a blockage that covered rows. `iny_mshr_bank` with its macros in two facing columns passed detailed placement (largest move 11.5 um, 38 um before), clock tree synthesis and global routing (WC estimate +50 / 0 ps after 7,448 hold buffers), and was stopped in detailed routing at 20.2 GB, far above the 11 GB assumed; a detailed route of it needs the machine alone. `iny_tag_bank` was stopped in global routing on its first run; it fails setup on the path from input `wt_weak_recall` to output `wt_return_valid` (-537 ps after clock tree synthesis against the port-to-port budget of `syn/unit.sdc`), which needs an RTL change, and its macro placer again packed RAMs 4 um apart. `iny_wb_retire` (26,048 cells) was stopped in detailed routing for time. `iny_axi_in_wr`, `iny_maint`, `iny_h2d_in`, `iny_wb_issue`, `iny_wb_cam`, `iny_wb_entry`, `iny_snp`, `iny_axi_in_rd` and `iny_wb_lines` have not run on this release. The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
-| Unit layout constraints | `rst_n` is a false path through the whole flow, so reset release is not timed. The minimum input delay of `syn/unit.sdc` (10% of the period, 235 ps) is below the clock insertion delay of a 30,000-cell unit (about 330 to 360 ps at WC), so port-fed registers take thousands of hold buffers. |
+| Unit link budgets | Every link between two units has one time point in the cycle: the sender's maximum output delay is the period less that point and the receiver's maximum input delay is the point, so a path across any chain of units, through a unit from input to output included, adds up to one cycle. Every input may change 280 ps after the edge and every output must hold until then, so each unit's own run checks what its receivers assume. `scripts/unit_links.py` writes the points from the unit synthesis into `syn/unit_links.txt` and checks them against the RTL connections (outside CI). Two units cannot meet their budgets before placement, and each needs an RTL change: `iny_maint` takes `events.err` from `iny_wb_retire` (513 ps after its registers) through about 1,775 ps of logic into the APB read-data and error-log registers (-108 ps), and `iny_tag_bank` passes `snp_next_half`, `snp_next_valid`, `rt_install` and `rt_install_valid` to `port_ready` combinationally, which with the neighbours' sides exceeds the cycle (-235 ps input to output). Several other units meet their budgets before placement by only 6 to 100 ps. The clock uncertainty (50 ps) is charged again in each unit of a chain, and the glue between units in `iny_data` and `iny_mshr` is given an assumed 60 to 200 ps that only `make synth` times. |
+| Reset timing | `rst_n` is timed as a data input in both SDCs, because the synchronous reset reaches every flop through logic on its D pin and every flop must leave reset in the same cycle. `make synth` reports it as the named path `reset_release`. The reset enters the block through no register of its own, so its fanout of about 55,000 flops is left to the buffering of synthesis and layout. |
 | `make gls`, `make xreset` | Both ran on the netlist of commit 6401910, before this release's RTL changes. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. |
 | Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). `rd_timeout_bank_1`, `rd_timeout_banks_1` and `rd_timeout_fills_1` and `_2` check both. The block answers one timeout every 3 to 4 cycles in each bank, so the last SLVERR of a full bank comes about 630 cycles inside its bound. The ports do not show when a timeout install is due, so the harness allows the wider window from 7 tick periods after the address handshake of a read or ownership write that ends with SLVERR until that SLVERR, and while such an operation is open. A snoop placed just after the window catches an install only when it is more than a few cycles late and not the one S0 offers as the snoop arrives. |
@@ -137,6 +138,8 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Read and CLFlush tracker allocations in the forwarding | They are forwarded by line, not by index, because the tag bank has no index for them, so a younger AXI operation of the line replays once and finds the tracker in the CAM. |
 | Pipeline model | `model/iny_tag_pipe.m` proves liveness on two lines only, where nothing is evicted, and has only GO-E, SnpInv, one read and one write tracker, no CLFlush tracker and no maintenance operation. The R15 counterexample it finds is an operation deciding on a stale row in general, not the lost M line itself. Of the flags read in S2 and corrected in S3 it holds issued, data-left, busy and GO received. The timeout, tick-orphan, CLFlush and abort corrections are checked only in simulation, and the data-left forward is shown necessary only with two snoop trackers, a configuration too large for a clean run. |
 | Recovery sweep after a link-down | Each M line the sweep clears is reported on its own, so a bank full of M lines takes up to 1024 + 4096 cycles to sweep. The specification states this bound. |
+| Writes behind held pull data | A strong write completes when its tracker retires, after its pull data has entered the write trackers' output queue (four messages and the D2H Data stage). With `d2h_data_ready` held low that queue fills, and the B of every later strong write waits for D2H Data (`dirty_lost_write_pull_1` shows one of six). The specification gives no bound for it. |
+| Snoop data discarded by recovery | Data that a snoop forwards, including the data of a dirty line taken from a write tracker's buffer, is not counted in DIRTY_LOST when recovery discards it before it transfers. The specification counts only DirtyEvict data and the pull data of completed writes. |
 | Tag-half wait of a snoop | A snoop waits at most three cycles for its tag half because S0 holds port and replayed AXI operations of the half while every operation in S1 to S3 may write it (design review K1). Replays are not held while a snoop waits for a free replay entry, because the replays free it, so one replayed allocation can add a fourth cycle there. No run has shown it. |
 | Tracker changes into the tag banks' S3 | The CLFlush retiring pick and `link_active` still reach S3 as shallow decodes of registers in `iny_clflush` and `iny_maint`, not from registers of their own, and the three CTRL fields reach the S3 decision straight from the CTRL register. `link_state_to_tag_s3` has +369 ps. |
 | Fill-pending window of the harness | The harness counts every fill of a bank that completed in the same cycle as ahead, because its records keep no lane, which widens the window by up to 5 cycles a fill (10 while timeout installs are due). The end-of-run snoop model still times the window of a late fill on an orphaned tracker from its last message, where the specification starts it when S0 takes the timeout install, so it could report a snoop there as over its bound. |
