@@ -20,6 +20,19 @@ set_input_delay -max [expr {$default_point * $clk_period}] -clock clk $inputs
 set_output_delay -max [expr {(1.0 - $default_point) * $clk_period}] -clock clk [all_outputs]
 set_input_delay -max $block_delay -clock clk [get_ports rst_n]
 
+# HOLD
+# Every input may change 280 ps after the ideal edge and every output must not change before then, so the
+# sender's own run checks what the receiver assumes. The figure lies between the launch of a 30,000-cell
+# unit at BC (about 210 ps of clock insertion delay plus clock-to-output) and its capture at WC (330 to 360
+# ps plus uncertainty and hold time), so each side of a register-to-register link carries about half of the
+# hold margin that laying the units out apart costs.
+# Block ports face registers outside the block and take the minimum delays of syn/iny_dcoh.sdc instead.
+set port_min_delay 280
+set block_min_delay 20
+set_input_delay -min $port_min_delay -clock clk $inputs
+set_output_delay -min [expr {-$port_min_delay}] -clock clk [all_outputs]
+set_input_delay -min $block_min_delay -clock clk [get_ports rst_n]
+
 # A table row that matches no port of this unit stops the run, so a renamed port is noticed.
 set links [open $::env(INY_UNIT_LINKS) r]
 while {[gets $links line] >= 0} {
@@ -48,19 +61,16 @@ while {[gets $links line] >= 0} {
     } else {
       set_output_delay -max $delay -clock clk $port
     }
+    if {$point eq "block"} {
+      if {$in} {
+        set_input_delay -min $block_min_delay -clock clk $port
+      } else {
+        set_output_delay -min $block_min_delay -clock clk $port
+      }
+    }
   }
 }
 close $links
-
-# HOLD
-# Every input may change 280 ps after the ideal edge and every output must not change before then, so the
-# sender's own run checks what the receiver assumes. The figure lies between the launch of a 30,000-cell
-# unit at BC (about 210 ps of clock insertion delay plus clock-to-output) and its capture at WC (330 to 360
-# ps plus uncertainty and hold time), so each side of a register-to-register link carries about half of the
-# hold margin that laying the units out apart costs.
-set port_min_delay 280
-set_input_delay -min $port_min_delay -clock clk $inputs
-set_output_delay -min [expr {-$port_min_delay}] -clock clk [all_outputs]
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
