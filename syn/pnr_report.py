@@ -194,7 +194,7 @@ def on_commit(row, current):
     if current.startswith(commit) or commit.startswith(current):
         return True
     same = subprocess.run(["git", "diff", "--quiet", commit, current, "--"] + LAYOUT_INPUTS,
-                          cwd=Path(__file__).resolve().parent, capture_output=True)
+                          cwd=Path(__file__).resolve().parent.parent, capture_output=True)
     if same.returncode > 1:
         raise ValueError(f"git diff of {commit} and {current} failed: {same.stderr.decode().strip()}")
     return same.returncode == 0
