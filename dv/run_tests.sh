@@ -37,7 +37,7 @@ run_one() {
   fi
   local start=$SECONDS
   # shellcheck disable=SC2086
-  timeout "$limit" "$bin" ${args[$name]} > "$log" 2>&1
+  INY_COV_NAME=$name timeout "$limit" "$bin" ${args[$name]} > "$log" 2>&1
   echo $? > "$logs/$name.rc"
   echo $((SECONDS - start)) > "$logs/$name.time"
 }

@@ -72,9 +72,12 @@ Dut::Dut(int argc, char **argv) : context_(new VerilatedContext) {
 Dut::~Dut() {
   top_->final();
 #if VM_COVERAGE
-  // one file per process, so runs in parallel never share a database
+  // One file per run, named by the test where the runner gives it. Process IDs wrap within a long run of the
+  // suite, so a later run could otherwise overwrite an earlier database.
   const char *dir = getenv("INY_COV_DIR");
-  const std::string path = std::string(dir ? dir : ".") + "/cov_" + std::to_string(getpid()) + ".dat";
+  const char *name = getenv("INY_COV_NAME");
+  const std::string path =
+      std::string(dir ? dir : ".") + "/cov_" + (name ? std::string(name) : std::to_string(getpid())) + ".dat";
   context_->coveragep()->write(path.c_str());
 #endif
 }
