@@ -875,10 +875,10 @@ Maintenance and recovery
      - An access on every AXI port and link channel in the first cycle after
        reset, after the sweep and after activation.
      - Recovery timing
-   * - ``link_pulse_sweep_1``
-     - link_up rises 5 to 30 cycles into recovery, after a reset and after a
-       link-down, stays high for 1 to 15 cycles and falls before the sweep
-       ends, every start and length. The H2D readies, H2D credit returns
+   * - ``link_pulse_sweep_1``, ``_2``
+     - link_up rises 5 to 30 cycles into recovery, after a reset (seed 1)
+       and after a link-down (seed 2), stays high for 1 to 15 cycles and
+       falls before the sweep ends, every start and length. The H2D readies, H2D credit returns
        and STATUS.LINK_ACTIVE stay low after the sweep, and the next rise
        activates the link in the following cycle.
      - Link-down, Recovery timing

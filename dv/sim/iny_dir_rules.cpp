@@ -353,7 +353,8 @@ bool body_write_stray_strobes(Bench &b, Rng &rng) {
 // cycles and falls before the sweep ends. The fall takes the edge back, so when the ports open the H2D readies,
 // the H2D credit returns and STATUS.LINK_ACTIVE stay low. The next rise activates the link in the cycle after
 // it, and the bench checks the readies and initial credits from there. STATUS is read back to back from the
-// fall on. Odd seeds start with the pulses after reset, even seeds with those after link-down.
+// fall on. Odd seeds sweep the pulses after reset and even seeds those after link-down, so the two list
+// entries cover both.
 bool body_link_pulse_sweep(Bench &b, Rng &) {
   g_test = "link_pulse_sweep";
   HostModel &h = b.host;
@@ -361,105 +362,102 @@ bool body_link_pulse_sweep(Bench &b, Rng &) {
   constexpr int kSettle = 100;  // the initial H2D credits are all back before the next round
   int rounds = 0;
   Span sweep;
-  const int first = b.options.seed % 2 ? 0 : 1;
-  for (int variant = 0; variant < 2; ++variant) {
-    const int after_down = variant ^ first;
-    const char *when = after_down ? "after link-down" : "after reset";
-    for (int start = 5; start <= 30; ++start) {
-      for (int length = 1; length <= 15; ++length) {
-        if (!settle(b, "the block to go idle before the pulse")) return false;
-        uint64_t r = 0;
-        if (after_down) {
-          b.set_link(false);
-          b.step();
-          r = b.recovery_start();
-        } else {
-          b.set_reset(true);
-          b.set_link(false);
-          b.run(3);
-          b.set_reset(false);
-          r = b.cycle();
-        }
-        run_to(b, r + start);
-        b.set_link(true);
-        b.run(length);
+  const int after_down = b.options.seed % 2 ? 0 : 1;
+  const char *when = after_down ? "after link-down" : "after reset";
+  for (int start = 5; start <= 30; ++start) {
+    for (int length = 1; length <= 15; ++length) {
+      if (!settle(b, "the block to go idle before the pulse")) return false;
+      uint64_t r = 0;
+      if (after_down) {
         b.set_link(false);
-        const uint64_t fall = b.cycle();
-        if (b.ports_open_at()) {
-          FAIL(b, "%s: the ports opened in cycle %llu, before the pulse ended in %llu", when,
-               ull(b.ports_open_at()), ull(fall));
-          return false;
-        }
-
-        // the end of the sweep, then the link stays inactive
-        uint64_t e = 0;
-        bool wrong = false;
-        const uint64_t limit = b.cycle() + 8000;
-        uint32_t status_seen = 0;
-        uint64_t status_at = 0;
-        bool reading = false;
-        while ((!e || b.cycle() < e + kQuiet) && !b.fatal()) {
-          if (!reading && b.apb.idle()) {
-            reading = true;
-            b.apb.read(INY_REG_STATUS, [&](uint32_t data, uint64_t c) {
-              reading = false;
-              if (e && c > e && (data & INY_STATUS_LINK_ACTIVE_MASK) && !status_at) {
-                status_seen = data;
-                status_at = c;
-              }
-            });
-          }
-          if (b.cycle() > limit) {
-            FAIL(b, "%s: the ports did not open within 8000 cycles of the pulse", when);
-            return false;
-          }
-          b.dut.eval_low();
-          const Viny_dcoh &t = b.dut.top();
-          if (!e)
-            for (const AxiPins &a : b.dut.axi)
-              if (*a.arready || *a.awready || *a.wready) e = b.cycle();
-          if (e && !wrong &&
-              (t.h2d_req_ready || t.h2d_rsp_ready || t.h2d_data_ready || t.h2d_req_credit_return ||
-               t.h2d_rsp_credit_return || t.h2d_data_credit_return)) {
-            wrong = true;
-            FAIL(b, "%s: link_up high in cycles R%+lld to R%+lld and low since, ports open in E = R%+lld: in E%+lld "
-                 "H2D readies %d %d %d and credit returns %u %u %u, expected all low until the next rise",
-                 when, sll(start), sll(start + length - 1), sll(static_cast<int64_t>(e - r)),
-                 sll(static_cast<int64_t>(b.cycle() - e)), t.h2d_req_ready, t.h2d_rsp_ready, t.h2d_data_ready,
-                 t.h2d_req_credit_return, t.h2d_rsp_credit_return, t.h2d_data_credit_return);
-          }
-          b.step();
-        }
-        if (!b.run_until([&] { return b.apb.idle(); }, 100, "the STATUS read")) return false;
-        if (status_at) {
-          wrong = true;
-          FAIL(b, "%s: pulse R%+d for %d cycles: STATUS reads 0x%x in cycle E%+lld with link_up low, expected "
-               "LINK_ACTIVE 0", when, start, length, status_seen, sll(static_cast<int64_t>(status_at - e)));
-        }
-        sweep.add(static_cast<int64_t>(e - r));
-        const uint32_t status = csr_read(b, INY_REG_STATUS);
-        if (status & (INY_STATUS_LINK_ACTIVE_MASK | INY_STATUS_RECOVERY_MASK)) {
-          wrong = true;
-          FAIL(b, "%s: pulse R%+d for %d cycles: STATUS reads 0x%x after the sweep with link_up low, expected "
-               "LINK_ACTIVE 0 and RECOVERY 0", when, start, length, status);
-        }
-        if (wrong) return false;
-
-        // the next rise
-        b.run(static_cast<uint64_t>(start % 7));
-        b.set_link(true);
-        const uint64_t n = b.cycle();
-        if (!b.run_until([&] { return h.link_active(); }, 4000, "activation at the next rise of link_up"))
-          return false;
-        if (b.active_at() != n + 1)
-          FAIL(b, "%s: link_up rose in cycle %llu after the sweep, activation expected in %llu, the bench saw %llu",
-               when, ull(n), ull(n + 1), ull(b.active_at()));
-        if (!(csr_read(b, INY_REG_STATUS) & INY_STATUS_LINK_ACTIVE_MASK))
-          FAIL(b, "%s: STATUS.LINK_ACTIVE reads 0 after activation", when);
-        if (b.failed()) return false;
-        b.run(kSettle);
-        ++rounds;
+        b.step();
+        r = b.recovery_start();
+      } else {
+        b.set_reset(true);
+        b.set_link(false);
+        b.run(3);
+        b.set_reset(false);
+        r = b.cycle();
       }
+      run_to(b, r + start);
+      b.set_link(true);
+      b.run(length);
+      b.set_link(false);
+      const uint64_t fall = b.cycle();
+      if (b.ports_open_at()) {
+        FAIL(b, "%s: the ports opened in cycle %llu, before the pulse ended in %llu", when,
+             ull(b.ports_open_at()), ull(fall));
+        return false;
+      }
+
+      // the end of the sweep, then the link stays inactive
+      uint64_t e = 0;
+      bool wrong = false;
+      const uint64_t limit = b.cycle() + 8000;
+      uint32_t status_seen = 0;
+      uint64_t status_at = 0;
+      bool reading = false;
+      while ((!e || b.cycle() < e + kQuiet) && !b.fatal()) {
+        if (!reading && b.apb.idle()) {
+          reading = true;
+          b.apb.read(INY_REG_STATUS, [&](uint32_t data, uint64_t c) {
+            reading = false;
+            if (e && c > e && (data & INY_STATUS_LINK_ACTIVE_MASK) && !status_at) {
+              status_seen = data;
+              status_at = c;
+            }
+          });
+        }
+        if (b.cycle() > limit) {
+          FAIL(b, "%s: the ports did not open within 8000 cycles of the pulse", when);
+          return false;
+        }
+        b.dut.eval_low();
+        const Viny_dcoh &t = b.dut.top();
+        if (!e)
+          for (const AxiPins &a : b.dut.axi)
+            if (*a.arready || *a.awready || *a.wready) e = b.cycle();
+        if (e && !wrong &&
+            (t.h2d_req_ready || t.h2d_rsp_ready || t.h2d_data_ready || t.h2d_req_credit_return ||
+             t.h2d_rsp_credit_return || t.h2d_data_credit_return)) {
+          wrong = true;
+          FAIL(b, "%s: link_up high in cycles R%+lld to R%+lld and low since, ports open in E = R%+lld: in E%+lld "
+               "H2D readies %d %d %d and credit returns %u %u %u, expected all low until the next rise",
+               when, sll(start), sll(start + length - 1), sll(static_cast<int64_t>(e - r)),
+               sll(static_cast<int64_t>(b.cycle() - e)), t.h2d_req_ready, t.h2d_rsp_ready, t.h2d_data_ready,
+               t.h2d_req_credit_return, t.h2d_rsp_credit_return, t.h2d_data_credit_return);
+        }
+        b.step();
+      }
+      if (!b.run_until([&] { return b.apb.idle(); }, 100, "the STATUS read")) return false;
+      if (status_at) {
+        wrong = true;
+        FAIL(b, "%s: pulse R%+d for %d cycles: STATUS reads 0x%x in cycle E%+lld with link_up low, expected "
+             "LINK_ACTIVE 0", when, start, length, status_seen, sll(static_cast<int64_t>(status_at - e)));
+      }
+      sweep.add(static_cast<int64_t>(e - r));
+      const uint32_t status = csr_read(b, INY_REG_STATUS);
+      if (status & (INY_STATUS_LINK_ACTIVE_MASK | INY_STATUS_RECOVERY_MASK)) {
+        wrong = true;
+        FAIL(b, "%s: pulse R%+d for %d cycles: STATUS reads 0x%x after the sweep with link_up low, expected "
+             "LINK_ACTIVE 0 and RECOVERY 0", when, start, length, status);
+      }
+      if (wrong) return false;
+
+      // the next rise
+      b.run(static_cast<uint64_t>(start % 7));
+      b.set_link(true);
+      const uint64_t n = b.cycle();
+      if (!b.run_until([&] { return h.link_active(); }, 4000, "activation at the next rise of link_up"))
+        return false;
+      if (b.active_at() != n + 1)
+        FAIL(b, "%s: link_up rose in cycle %llu after the sweep, activation expected in %llu, the bench saw %llu",
+             when, ull(n), ull(n + 1), ull(b.active_at()));
+      if (!(csr_read(b, INY_REG_STATUS) & INY_STATUS_LINK_ACTIVE_MASK))
+        FAIL(b, "%s: STATUS.LINK_ACTIVE reads 0 after activation", when);
+      if (b.failed()) return false;
+      b.run(kSettle);
+      ++rounds;
     }
   }
   printf("%s: %d pulses, ports opened %lld to %lld cycles into recovery\n", g_test, rounds, sll(sweep.low),
