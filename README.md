@@ -108,12 +108,12 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Same, the other 15 units | `make pnr` | not laid out on this release | |
 | 256 KiB netlist in the harness, every cell replaced by its Liberty function: `rw_one_line_1` / `rw_many_sets_1` | `make gls` (netlist of commit 6401910, 1,019,160 cells and 246 macros) | PASS / PASS, every summary figure equal to the RTL run of the 256 KiB build; 49 cell models checked against the PDK, 0 differ; synthesis 32.5 minutes, 15.8 GB in ABC; harness build 1,786 s, 6.9 GB in Verilator and about 12.6 GB in all; runs 151 s and 88 s | PASS |
 | 256 KiB netlist started from X: every control output known after reset (34 watched) | `make xreset` (same netlist) | PASS, Icarus compile 143 s and 10.0 GB, run 399 s and 3.6 GB | PASS |
-| Line and branch coverage, cover points | `make coverage` | 99.3% (1,849 of 1,862), 99.1% (1,411 of 1,424), 63 cover points | 90%, all hit |
+| Line and branch coverage, cover points | `make coverage` | 99.5% (1,887 of 1,896), 99.2% (1,427 of 1,438), 63 cover points | 90%, all hit |
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 35 of 35 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
-| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 42.0 minutes, 4,957 CPU-seconds (lint, test and elab 3,218, coverage 4, proofs beside them 610, mutant rows beside them 1,125), 370 passed, 0 failed, with layouts running on the other six cores | 60 minutes, PASS |
-| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 10.3 minutes, 3,858 CPU-seconds (lint, test and elab 2,743, coverage 4, proofs beside them 408, mutant rows beside them 701), 367 passed, 0 failed, run alone, measured one release before this one | 30 minutes, PASS |
+| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 59.2 minutes, 7,025 CPU-seconds (lint, test and elab 4,742, proofs beside them 790, mutant rows beside them 1,492), on commit 4d600b8 with two layouts on the other six cores; every step passed but coverage, which found 221 databases for 222 runs (fixed in ad85dad, see known issues) | 60 minutes |
+| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 24.9 minutes, 7,589 CPU-seconds (lint, test and elab 5,060, coverage 10, proofs beside them 887, mutant rows beside them 1,630), 389 passed, 0 failed, on commit ad85dad with one layout on three of the cores | 30 minutes, PASS |
 
 ## Known issues
 
@@ -151,6 +151,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb_lines` reads the tracker lines 80-to-1 five times, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. `make synth` reports each by name. |
 | Plain harness in CI | CI runs the top-level tests only on the coverage-instrumented harness (`TEST_COVERAGE=1`, 900-second limit per test). The plain `-Os` harness that `make test` builds alone is not run in CI. A test killed by the scoreboard runs to its end, so mutant rows killed that way take their whole run. |
+| CI time on two cores | The two-core run took 59.2 minutes beside two layouts, against the 60-minute limit, and its coverage step failed: the harness named each coverage database by process ID, and with a `pid_max` of 32,768 a run of that length wraps and one database overwrote another. The databases are now named by test (ad85dad), and the two `link_pulse_sweep` entries now sweep one half each (about 2.7 minutes less on two cores, 14c9a17). The two-core run was not repeated on those commits. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
 | Formal proofs | Four of the six proofs are bounded (16 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
 | Performance monitors | `iny_perf_mon`, `iny_perf_s0` and `iny_perf_replay` reach into the tag banks, the replay buffers and the AXI ports by hierarchical name and assume four banks. Each port's read stall is charged to one bank, not to its oldest operation. |
