@@ -105,7 +105,8 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Named paths of `make synth`: reset release / snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same run) | +332 / +1,383 / +369 / +709 / +1,209 / +1,835 / +1,124 / +546 / +2,014 / +1,655 ps | 0 ps |
 | Unit layout on the design and flow files of this release, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` (commit 80fddc6, second attempt under the link budgets) | 6,196 cells, +23 / -194, +122 / -255 ps, 0 DRC, 0 unrouted, 29 minutes, 3.1 GB | FAIL |
 | Same | `make pnr`, `iny_axi_in_wr` (commit 80fddc6, second attempt) | 14,579 cells, stopped in clock tree synthesis (RSZ-0060) after 2,984 hold buffers, WC estimate -108 / -270 ps | FAIL |
-| Same, the other 15 units | `make pnr` | not laid out on this release | |
+| Same | `make pnr`, `iny_h2d_in` (commit 80fddc6, first attempt) | 41,416 cells, stopped in global routing for time, WC estimate after clock tree synthesis -62 / -117 ps (setup on `events.err_valid`, hold on block inputs into `u_data.check_data`) | FAIL |
+| Same, the other 14 units | `make pnr` | not laid out on this release | |
 | 256 KiB netlist in the harness, every cell replaced by its Liberty function: `rw_one_line_1` / `rw_many_sets_1` | `make gls` (netlist of commit 6401910, 1,019,160 cells and 246 macros) | PASS / PASS, every summary figure equal to the RTL run of the 256 KiB build; 49 cell models checked against the PDK, 0 differ; synthesis 32.5 minutes, 15.8 GB in ABC; harness build 1,786 s, 6.9 GB in Verilator and about 12.6 GB in all; runs 151 s and 88 s | PASS |
 | 256 KiB netlist started from X: every control output known after reset (34 watched) | `make xreset` (same netlist) | PASS, Icarus compile 143 s and 10.0 GB, run 399 s and 3.6 GB | PASS |
 | Line and branch coverage, cover points | `make coverage` | 99.5% (1,887 of 1,896), 99.2% (1,427 of 1,438), 63 cover points | 90%, all hit |
