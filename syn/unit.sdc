@@ -3,6 +3,22 @@ set clk_period 2353
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# REFERENCE REGISTER
+# Port delays count from the clock at one register of the unit, the middle one by name, not from the ideal edge.
+# Each unit laid out alone builds its own clock tree, 110 to 360 ps deep, so the ideal edge is no common
+# reference for two units. The block's clock tree must bring the reference registers of all units to one
+# arrival, within the clock uncertainty, and the two sides of every link then meet at that arrival.
+set reference_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend reference_pins [get_full_name $pin]
+  }
+}
+if {[llength $reference_pins] == 0} {
+  error "unit.sdc: no register clock pin for the port delays"
+}
+set reference [get_pins [lindex [lsort $reference_pins] [expr {[llength $reference_pins] / 2}]]]
+
 # PORT DELAYS
 # Every link between two units has one time point within the cycle, 50% unless syn/unit_links.txt gives
 # another. The sender's maximum output delay is the period less the time point and the receiver's maximum
@@ -13,25 +29,32 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Block ports (the "block" rows of the table, and rst_n) take the 40% of syn/iny_dcoh.sdc on either side.
 # rst_n is timed like the data inputs, because the synchronous reset reaches every flop through logic on
 # its D pin and every flop must see the release in the same cycle.
+# Every port has the minimum delay of syn/iny_dcoh.sdc, 20 ps. An input may change 20 ps after the reference
+# clock, and an output must hold until 30 ps after it (the 50 ps uncertainty less 20 ps), so each sender's own run
+# checks what its receivers assume.
 set default_point 0.50
 set block_delay [expr {0.40 * $clk_period}]
+set port_min_delay 20
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr {$default_point * $clk_period}] -clock clk $inputs
-set_output_delay -max [expr {(1.0 - $default_point) * $clk_period}] -clock clk [all_outputs]
-set_input_delay -max $block_delay -clock clk [get_ports rst_n]
 
-# HOLD
-# Every input may change 280 ps after the ideal edge and every output must not change before then, so the
-# sender's own run checks what the receiver assumes. The figure lies between the launch of a 30,000-cell
-# unit at BC (about 210 ps of clock insertion delay plus clock-to-output) and its capture at WC (330 to 360
-# ps plus uncertainty and hold time), so each side of a register-to-register link carries about half of the
-# hold margin that laying the units out apart costs.
-# Block ports face registers outside the block and take the minimum delays of syn/iny_dcoh.sdc instead.
-set port_min_delay 280
-set block_min_delay 20
-set_input_delay -min $port_min_delay -clock clk $inputs
-set_output_delay -min [expr {-$port_min_delay}] -clock clk [all_outputs]
-set_input_delay -min $block_min_delay -clock clk [get_ports rst_n]
+proc port_delay {port max min} {
+  set options [list -clock clk -reference_pin $::reference]
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -max $max {*}$options $port
+    set_input_delay -min $min {*}$options $port
+  } else {
+    set_output_delay -max $max {*}$options $port
+    set_output_delay -min $min {*}$options $port
+  }
+}
+
+foreach port $inputs {
+  port_delay $port [expr {$default_point * $clk_period}] $port_min_delay
+}
+foreach port [all_outputs] {
+  port_delay $port [expr {(1.0 - $default_point) * $clk_period}] $port_min_delay
+}
+port_delay [get_ports rst_n] $block_delay $port_min_delay
 
 # A table row that matches no port of this unit stops the run, so a renamed port is noticed.
 set links [open $::env(INY_UNIT_LINKS) r]
@@ -48,26 +71,14 @@ while {[gets $links line] >= 0} {
     error "unit_links: $unit has no port $pattern"
   }
   foreach port $ports {
-    set in [expr {[get_property $port direction] eq "input"}]
     if {$point eq "block"} {
       set delay $block_delay
-    } elseif {$in} {
+    } elseif {[get_property $port direction] eq "input"} {
       set delay [expr {$point / 100.0 * $clk_period}]
     } else {
       set delay [expr {(1.0 - $point / 100.0) * $clk_period}]
     }
-    if {$in} {
-      set_input_delay -max $delay -clock clk $port
-    } else {
-      set_output_delay -max $delay -clock clk $port
-    }
-    if {$point eq "block"} {
-      if {$in} {
-        set_input_delay -min $block_min_delay -clock clk $port
-      } else {
-        set_output_delay -min $block_min_delay -clock clk $port
-      }
-    }
+    port_delay $port $delay $port_min_delay
   }
 }
 close $links
