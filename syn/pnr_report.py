@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Per-unit layout table from the OpenROAD flow reports of make pnr."""
+import functools
 import json
 import re
 import subprocess
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
@@ -160,6 +162,121 @@ def attempt_row(base, unit):
         "passed" if ok else "failed"
 
 
+# LAYOUT INPUTS
+# An attempt on an earlier commit counts when everything the unit layout reads is the same there as on the
+# current commit: the RTL of the unit's hierarchy, the files of that hierarchy in the file list and their order,
+# the shared flow files, the unit's own floorplan files and its own rows of the link table. The hierarchy comes
+# from the current commit. It holds the unit's file and, in turn, every RTL file outside rtl/chk whose base name
+# is an identifier in a file already taken, because every RTL file declares one module, interface or package
+# named after the file. The flow parses every file of the list, but only the unit's hierarchy is elaborated.
+REPO = Path(__file__).resolve().parent.parent
+FILE_LIST = "rtl/iny_dcoh.f"
+LINKS = "syn/unit_links.txt"
+FLOW_FILES = ["syn/unit.mk", "syn/unit.sdc", "syn/canonicalize.tcl", "syn/asap7_macros.sv", "syn/unit_sta.tcl",
+              "syn/unit_margin.py", "syn/columns.macros.tcl", "scripts/pnr.sh"]
+UNIT_FILES = ["syn/{unit}.floorplan.mk", "syn/{unit}.macros.tcl"]
+RTL_SUFFIXES = (".sv", ".svh", ".v")
+# Comments and strings are skipped, so a file that only mentions a module in a comment does not pull in
+# that module (iny_data_bank names iny_data in its comments).
+TOKEN = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\\n])*"|([A-Za-z_][A-Za-z0-9_$]*)', re.S)
+
+
+def git(*arguments):
+    result = subprocess.run(["git", *arguments], cwd=REPO, capture_output=True)
+    if result.returncode != 0:
+        raise ValueError(f"git {' '.join(arguments)} failed: {result.stderr.decode().strip()}")
+    return result.stdout
+
+
+@functools.lru_cache(maxsize=None)
+def tree(commit):
+    """Object of every file of the commit, by path."""
+    objects = {}
+    for entry in git("ls-tree", "-r", "-z", "--full-tree", commit).split(b"\0"):
+        if entry:
+            info, path = entry.split(b"\t", 1)
+            objects[path.decode()] = info.split()[2].decode()
+    return objects
+
+
+@functools.lru_cache(maxsize=None)
+def contents(blob):
+    return git("cat-file", "blob", blob).decode(errors="replace")
+
+
+def identifiers(text):
+    return {match.group(1) for match in TOKEN.finditer(text) if match.group(1)}
+
+
+@functools.lru_cache(maxsize=None)
+def hierarchy(unit, current):
+    objects = tree(current)
+    sources = defaultdict(list)
+    for path in objects:
+        if path.startswith("rtl/") and not path.startswith("rtl/chk/") and path.endswith(RTL_SUFFIXES):
+            sources[Path(path).stem].append(path)
+    if unit not in sources:
+        raise ValueError(f"no RTL file of {unit} on {current[:7]}")
+    found = set(sources[unit])
+    pending = list(found)
+    while pending:
+        for name in identifiers(contents(objects[pending.pop()])):
+            for path in sources.get(name, []):
+                if path not in found:
+                    found.add(path)
+                    pending.append(path)
+    return tuple(sorted(found))
+
+
+def listed(objects, files):
+    """The files of the list that are in the set, in the order of the list."""
+    if FILE_LIST not in objects:
+        return None
+    words = []
+    for line in contents(objects[FILE_LIST]).splitlines():
+        if not re.match(r"\s*(#|$|\+|-)", line):
+            words.extend(word for word in line.split() if word in files)
+    return tuple(words)
+
+
+def link_rows(objects, unit):
+    if LINKS not in objects:
+        return None
+    rows = (line.split() for line in contents(objects[LINKS]).splitlines())
+    return frozenset(" ".join(words) for words in rows if words[:1] == [unit])
+
+
+def layout_inputs(unit, commit, current):
+    """What the layout of the unit reads on the commit, for the unit's hierarchy on the current commit."""
+    objects = tree(commit)
+    files = hierarchy(unit, current)
+    paths = list(files) + FLOW_FILES + [name.format(unit=unit) for name in UNIT_FILES]
+    inputs = {path: objects.get(path) for path in paths}
+    inputs[FILE_LIST] = listed(objects, files)
+    inputs[LINKS] = link_rows(objects, unit)
+    return inputs
+
+
+def on_commit(row, unit, current):
+    commit = row[HEADER.index("commit")]
+    if commit in ("", "-") or commit.endswith("+"):
+        return False
+    if current.startswith(commit) or commit.startswith(current):
+        return True
+    return layout_inputs(unit, commit, current) == layout_inputs(unit, current, current)
+
+
+def print_inputs(unit, current):
+    inputs = layout_inputs(unit, current, current)
+    for path, value in inputs.items():
+        if path == FILE_LIST:
+            print(f"{path} ({len(value)} of its files)" if value is not None else f"{path} (missing)")
+        elif path == LINKS:
+            print(f"{path} ({len(value)} rows)" if value is not None else f"{path} (missing)")
+        elif value is not None:
+            print(path)
+
+
 # ONE ROW PER UNIT
 # scripts/pnr.sh moves each earlier attempt of a unit whole to attempts/<unit>.<n>. The verdict of a unit comes
 # only from its attempts on the current commit, or on an earlier one whose layout inputs are the same: the latest
@@ -183,23 +300,6 @@ def progress(row, ended):
     return (ended == "passed", {"routed": "9", "none": "0"}.get(step, step))
 
 
-# Everything a unit layout reads: the design without its checkers, the flow files and the script.
-LAYOUT_INPUTS = ["rtl", ":(exclude)rtl/chk", "syn", ":(exclude)syn/pnr_report.py", "scripts/pnr.sh"]
-
-
-def on_commit(row, current):
-    commit = row[HEADER.index("commit")]
-    if commit in ("", "-") or commit.endswith("+"):
-        return False
-    if current.startswith(commit) or commit.startswith(current):
-        return True
-    same = subprocess.run(["git", "diff", "--quiet", commit, current, "--"] + LAYOUT_INPUTS,
-                          cwd=Path(__file__).resolve().parent.parent, capture_output=True)
-    if same.returncode > 1:
-        raise ValueError(f"git diff of {commit} and {current} failed: {same.stderr.decode().strip()}")
-    return same.returncode == 0
-
-
 def best_of(attempts):
     counted = sum(1 for _, ended in attempts if ended in ("passed", "failed"))
     best = max(range(len(attempts)), key=lambda index: (progress(*attempts[index]), index))
@@ -210,8 +310,9 @@ def best_of(attempts):
 
 def unit_rows(work, unit, current):
     attempts = [attempt_row(base, unit) for base in attempt_bases(work, unit)]
-    now = [attempt for attempt in attempts if on_commit(attempt[0], current)]
-    before = [attempt for attempt in attempts if not on_commit(attempt[0], current)]
+    counts = [on_commit(row, unit, current) for row, _ in attempts]
+    now = [attempt for attempt, count in zip(attempts, counts) if count]
+    before = [attempt for attempt, count in zip(attempts, counts) if not count]
     if now:
         verdict = best_of(now)
     else:
@@ -228,23 +329,37 @@ def unit_rows(work, unit, current):
 def main():
     arguments = sys.argv[1:]
     current = None
-    if arguments[:1] == ["--commit"]:
-        current, arguments = arguments[1], arguments[2:]
+    inputs_of = None
+    while arguments[:1] in (["--commit"], ["--inputs"]) and len(arguments) >= 2:
+        if arguments[0] == "--commit":
+            current = arguments[1]
+        else:
+            inputs_of = arguments[1]
+        arguments = arguments[2:]
     if current is None:
         head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=Path(__file__).resolve().parent,
                               capture_output=True, text=True)
         current = head.stdout.strip() if head.returncode == 0 else None
-    if len(arguments) < 2 or not current or not re.fullmatch(r"[0-9a-f]{7,40}", current):
+    if (len(arguments) < 2 and inputs_of is None) or not current or not re.fullmatch(r"[0-9a-f]{7,40}", current):
         print("usage: pnr_report.py [--commit <hash of the current commit>] <work folder> <unit>...")
+        print("       pnr_report.py [--commit <hash of the current commit>] --inputs <unit>")
         return 1
-    work = Path(arguments[0])
-    units = arguments[1:]
-    rows = []
-    failed = 0
-    for unit in units:
-        unit_table = unit_rows(work, unit, current)
-        failed += unit_table[0][-1] != "PASS"
-        rows.extend(unit_table)
+    try:
+        current = git("rev-parse", "--verify", "--end-of-options", f"{current}^{{commit}}").decode().strip()
+        if inputs_of is not None:
+            print_inputs(inputs_of, current)
+            return 0
+        work = Path(arguments[0])
+        units = arguments[1:]
+        rows = []
+        failed = 0
+        for unit in units:
+            unit_table = unit_rows(work, unit, current)
+            failed += unit_table[0][-1] != "PASS"
+            rows.extend(unit_table)
+    except ValueError as error:
+        print(f"pnr: {error}", file=sys.stderr)
+        return 1
     widths = [max(len(r[i]) for r in [HEADER] + rows) for i in range(len(HEADER))]
     for row in [HEADER] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
