@@ -54,7 +54,7 @@ for unit in $units; do
         WORK_HOME="$work" NUM_CORES="$cores")
 
   commit=$(git rev-parse --short HEAD)
-  [ -z "$(git status --porcelain -- rtl syn)" ] || commit="$commit+"
+  [ -z "$(git status --porcelain -- rtl ":(exclude)rtl/chk" syn scripts/pnr.sh)" ] || commit="$commit+"
   echo "$commit" > "$work/$unit.commit"
   start=$SECONDS
 
