@@ -485,6 +485,34 @@ module iny_maint
   logic [NumErrClasses-1:0] err_count_clear;
   logic irq_status_write;
 
+  // Unit error events
+  // Events of the other units reach the log a cycle late, while the flush, CLFlush and sweep
+  // events of this unit go in directly. LINE_UNKNOWN qualifies the H2D input's event, so it takes
+  // the same stage.
+  logic [NumBanks-1:0] ecc_corrected_q;
+  logic [NumErrSrc-1:0] err_valid_q;
+  err_event_t err_q[NumErrSrc];
+  logic err_line_unknown_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corrected_q <= '0;
+      err_valid_q <= '0;
+      err_line_unknown_q <= 1'b0;
+    end else begin
+      ecc_corrected_q <= events.ecc_corrected;
+      err_valid_q <= events.err_valid;
+      err_line_unknown_q <= h2d_maint.err_line_unknown;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NumErrSrc; source++) begin
+      err_q[source] <= events.err[source];
+    end
+  end
+
+  // Register writes
   assign err_first_clear  = write_access && word_addr == RegErrFirstClass && apb_pstrb[3] && apb_pwdata[31];
   assign irq_status_write = write_access && word_addr == RegIrqStatus;
 
@@ -498,10 +526,10 @@ module iny_maint
   iny_maint_log u_log (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ecc_corrected     (events.ecc_corrected),
-      .err_valid         (events.err_valid),
-      .err               (events.err),
-      .err_line_unknown  (h2d_maint.err_line_unknown),
+      .ecc_corrected     (ecc_corrected_q),
+      .err_valid         (err_valid_q),
+      .err               (err_q),
+      .err_line_unknown  (err_line_unknown_q),
       .flush_error       (flush_error_event),
       .clf_err_valid     (clf_err_valid),
       .clf_err           (clf_err),
@@ -526,13 +554,40 @@ module iny_maint
   logic [NumPerf-1:0][2:0] perf_step;
   logic [NumPerf-1:0][31:0] perf_count_next;
   logic perf_clear;
+  logic [NumBanks-1:0] lookup_q;
+  logic [NumBanks-1:0] hit_q;
+  logic [NumBanks-1:0] miss_q;
+  logic [NumBanks-1:0] eviction_q;
+  logic snoop_q;
+  logic pull_q;
 
-  assign perf_step[0] = 3'($countones(events.lookup));
-  assign perf_step[1] = 3'($countones(events.hit));
-  assign perf_step[2] = 3'($countones(events.miss));
-  assign perf_step[3] = 3'(events.snoop);
-  assign perf_step[4] = 3'($countones(events.eviction));
-  assign perf_step[5] = 3'(events.pull);
+  // Pulse stage
+  // Pulses of the cycle in which CLEAR applies are dropped here, so the counters restart with the
+  // same pulse as they would without the stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n || perf_clear) begin
+      lookup_q <= '0;
+      hit_q <= '0;
+      miss_q <= '0;
+      eviction_q <= '0;
+      snoop_q <= 1'b0;
+      pull_q <= 1'b0;
+    end else begin
+      lookup_q <= events.lookup;
+      hit_q <= events.hit;
+      miss_q <= events.miss;
+      eviction_q <= events.eviction;
+      snoop_q <= events.snoop;
+      pull_q <= events.pull;
+    end
+  end
+
+  assign perf_step[0] = 3'($countones(lookup_q));
+  assign perf_step[1] = 3'($countones(hit_q));
+  assign perf_step[2] = 3'($countones(miss_q));
+  assign perf_step[3] = 3'(snoop_q);
+  assign perf_step[4] = 3'($countones(eviction_q));
+  assign perf_step[5] = 3'(pull_q);
 
   always_comb begin
     for (int counter = 0; counter < NumPerf; counter++) begin
