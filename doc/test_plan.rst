@@ -940,6 +940,30 @@ Maintenance and recovery
        data. With Bogus evict data, strong and weak writes and a random
        ``d2h_data_ready``, it equals the pull data messages transferred.
      - Register map
+   * - ``status_edges_1``
+     - STATUS read with its access phase in cycle N and in N + 1, where
+       link_up shows a fall of the active link or a rise after the sweep in
+       N. The fall reads the link up and active in N and recovery alone in
+       N + 1. The rise reads 0 in N and the link up and active in N + 1.
+     - Registers, Recovery timing
+   * - ``sweep_end_counts_1``
+     - Six M lines, then link_up falls in N and rises in N + 6, so the link
+       becomes active in the cycle E the ports open. STATUS and ERR_COUNT8
+       are read back to back with one access phase on E. From E, STATUS
+       reads the link active with no recovery and DIRTY_LOST reads 6.
+     - Registers, Reset and link recovery
+   * - ``perf_port_edge_1``, ``_2``
+     - PERF_SNOOPS and PERF_PULLS read back to back under snoops, strong
+       and weak writes and a random ``d2h_data_ready``. Each read equals the
+       transfers up to its setup cycle. At least 20 reads of each have a
+       transfer in their setup cycle.
+     - Registers, Register map
+   * - ``irq_edge_1``
+     - A write of IRQ_ENABLE or a W1C of IRQ_STATUS in access phase W moves
+       ``irq`` in W + 2 and not in W + 1. Under illegal H2D Rsp messages,
+       every IRQ_STATUS read in cycle C that shows the bit has ``irq`` high
+       in C + 1, and one that does not has it low in C and C + 1.
+     - Register map
 
 Performance
 -----------

@@ -12,6 +12,7 @@
 #include "iny_dir_error_orphan.h"
 #include "iny_dir_error_illegal.h"
 #include "iny_dir_error_timeout.h"
+#include "iny_dir_events.h"
 #include "iny_dir_maint.h"
 #include "iny_dir_maint_link.h"
 #include "iny_dir_order.h"
@@ -968,6 +969,15 @@ const std::vector<Scenario> &scenarios() {
        0.1, configure_race, host(directed::kPlainHost), directed(body_bogus_reuse_traffic)},
       {"weak_cap_lowered", "WEAK_WRITE_CAP of 2 to 80 written with 0 or 1 under outstanding weak writes", 0, 0.0,
        nullptr, host(directed::kExactHost), directed(body_weak_cap_lowered)},
+      // registers read at the first cycle an event must show
+      {"status_edges", "STATUS read in N and N + 1 around a link_up fall and a rise after the sweep", 0, 0.0,
+       nullptr, host(directed::kExactHost), directed(body_status_edges)},
+      {"sweep_end_counts", "STATUS and DIRTY_LOST read back to back across the end of the sweep with six M lines",
+       0, 0.0, nullptr, host(directed::kExactHost), directed(body_sweep_end_counts)},
+      {"perf_port_edge", "PERF_SNOOPS and PERF_PULLS read back to back against the transfers up to the setup edge",
+       0, 0.0, nullptr, host(directed::kExactHost), directed(body_perf_port_edge)},
+      {"irq_edge", "irq one cycle after IRQ_ENABLE and IRQ_STATUS writes and after each IRQ_STATUS read", 0, 0.0,
+       nullptr, host(directed::kExactHost), directed(body_irq_edge)},
   };
   return table;
 }
