@@ -48,8 +48,16 @@ module iny_maint
   localparam logic [11:0] RegEccInjectLoc = 12'h068;
   localparam logic [11:0] RegErrCount0 = 12'h080;
   localparam logic [11:0] RegPerfLookups = 12'h0C0;
+  localparam logic [11:0] RegPerfSnoops = 12'h0CC;
+  localparam logic [11:0] RegPerfPulls = 12'h0D4;
 
   localparam int unsigned NumPerf = 6;
+  localparam int unsigned PerfLookups = 0;
+  localparam int unsigned PerfHits = 1;
+  localparam int unsigned PerfMisses = 2;
+  localparam int unsigned PerfSnoops = 3;
+  localparam int unsigned PerfEvictions = 4;
+  localparam int unsigned PerfPulls = 5;
   localparam int unsigned SweepW = SetW + 1;
   localparam int unsigned TickW = 24;
   localparam int unsigned NumOrphanBits = NumRdTrk + NumWrTrk + NumClfTrk + 1;
@@ -552,47 +560,58 @@ module iny_maint
   // PERFORMANCE COUNTERS
   logic [NumPerf-1:0][31:0] perf_count;
   logic [NumPerf-1:0][2:0] perf_step;
+  logic [NumPerf-1:0][31:0] perf_base;  // without the snoop and pull pulses of this cycle
   logic [NumPerf-1:0][31:0] perf_count_next;
+  logic [31:0] snoop_plus;
+  logic [31:0] pull_plus;
   logic perf_clear;
   logic [NumBanks-1:0] lookup_q;
   logic [NumBanks-1:0] hit_q;
   logic [NumBanks-1:0] miss_q;
   logic [NumBanks-1:0] eviction_q;
-  logic snoop_q;
-  logic pull_q;
 
-  // Pulse stage
+  // Bank pulse stage
   // Pulses of the cycle in which CLEAR applies are dropped here, so the counters restart with the
-  // same pulse as they would without the stage.
+  // same pulse as they would without the stage. The four bank counts share the stage, which keeps
+  // HITS plus MISSES equal to LOOKUPS at every read.
   always_ff @(posedge clk) begin
     if (!rst_n || perf_clear) begin
       lookup_q <= '0;
       hit_q <= '0;
       miss_q <= '0;
       eviction_q <= '0;
-      snoop_q <= 1'b0;
-      pull_q <= 1'b0;
     end else begin
       lookup_q <= events.lookup;
       hit_q <= events.hit;
       miss_q <= events.miss;
       eviction_q <= events.eviction;
-      snoop_q <= events.snoop;
-      pull_q <= events.pull;
     end
   end
 
-  assign perf_step[0] = 3'($countones(lookup_q));
-  assign perf_step[1] = 3'($countones(hit_q));
-  assign perf_step[2] = 3'($countones(miss_q));
-  assign perf_step[3] = 3'(snoop_q);
-  assign perf_step[4] = 3'($countones(eviction_q));
-  assign perf_step[5] = 3'(pull_q);
+  assign perf_step[PerfLookups] = 3'($countones(lookup_q));
+  assign perf_step[PerfHits] = 3'($countones(hit_q));
+  assign perf_step[PerfMisses] = 3'($countones(miss_q));
+  assign perf_step[PerfSnoops] = '0;
+  assign perf_step[PerfEvictions] = 3'($countones(eviction_q));
+  assign perf_step[PerfPulls] = '0;
 
   always_comb begin
     for (int counter = 0; counter < NumPerf; counter++) begin
-      perf_count_next[counter] = perf_clear ? '0 : perf_count[counter] + 32'(perf_step[counter]);
+      perf_base[counter] = perf_clear ? '0 : perf_count[counter] + 32'(perf_step[counter]);
     end
+  end
+
+  // Snoop and pull pulses
+  // Both pulses come from block inputs late in the cycle and count in the cycle they occur. The
+  // incremented values are formed from registers ahead of them, so each pulse only selects
+  // between two prepared values, here and in the read data.
+  assign snoop_plus = perf_clear ? '0 : perf_count[PerfSnoops] + 32'd1;
+  assign pull_plus  = perf_clear ? '0 : perf_count[PerfPulls] + 32'd1;
+
+  always_comb begin
+    perf_count_next = perf_base;
+    if (events.snoop) perf_count_next[PerfSnoops] = snoop_plus;
+    if (events.pull) perf_count_next[PerfPulls] = pull_plus;
   end
 
   always_ff @(posedge clk) begin
@@ -610,6 +629,10 @@ module iny_maint
   // apb_paddr to apb_prdata. The value is taken from what the registers hold after the setup edge,
   // so a read returns the state of its access phase.
   logic [31:0] read_value;
+  logic [31:0] read_plus;
+  logic read_snoops;
+  logic read_pulls;
+  logic read_bump;  // a late pulse counts in the register read
   logic [31:0] read_data_q;
 
   always_comb begin
@@ -652,17 +675,23 @@ module iny_maint
         if (word_addr >= RegErrCount0 && word_addr < RegErrCount0 + 12'(4 * NumErrClasses)) begin
           read_value = err_count_next[word_addr[5:2]];
         end else if (word_addr >= RegPerfLookups && word_addr < RegPerfLookups + 12'(4 * NumPerf)) begin
-          read_value = perf_count_next[word_addr[4:2]];
+          read_value = perf_base[word_addr[4:2]];
         end
       end
     endcase
   end
 
+  // Late counts
+  assign read_snoops = (word_addr == RegPerfSnoops);
+  assign read_pulls  = (word_addr == RegPerfPulls);
+  assign read_plus   = read_snoops ? snoop_plus : pull_plus;
+  assign read_bump   = (read_snoops && events.snoop) || (read_pulls && events.pull);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_data_q <= '0;
     end else if (sample && !apb_pwrite) begin
-      read_data_q <= read_value;
+      read_data_q <= read_bump ? read_plus : read_value;
     end
   end
 

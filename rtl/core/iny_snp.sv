@@ -107,13 +107,13 @@ module iny_snp
     if (accept_legal) uqid[free_idx] <= h2d_req_uqid;
   end
 
-  // Every accepted H2D Req counts as a snoop, and an unknown opcode is also logged.
+  // Every accepted H2D Req counts as a snoop in its own cycle, and an unknown opcode is also logged.
+  assign events.snoop = accept;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      events.snoop <= 1'b0;
       events.err_valid[ErrSrcSnp] <= 1'b0;
     end else begin
-      events.snoop <= accept;
       events.err_valid[ErrSrcSnp] <= accept && !accept_legal;
     end
   end

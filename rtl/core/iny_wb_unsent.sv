@@ -27,7 +27,7 @@ module iny_wb_unsent
     input logic [NumWrTrk-1:0] retire_okay,
 
     // results
-    output logic       pull_sent,   // registered: a pull message transferred at the port
+    output logic       pull_sent,   // a pull message transfers at the port
     output logic       lost_valid,
     output line_addr_t lost_line,
     input  logic       lost_take
@@ -115,13 +115,7 @@ module iny_wb_unsent
   end
 
   // PULL COUNT
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pull_sent <= 1'b0;
-    end else begin
-      pull_sent <= wr_data_sent && stage_valid && stage.pull;
-    end
-  end
+  assign pull_sent = wr_data_sent && stage_valid && stage.pull;
 
   // DISCARDED BY RECOVERY
   // The stage and the queue head can both be discarded in the first inactive cycle. Their lines
