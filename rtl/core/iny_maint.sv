@@ -493,7 +493,7 @@ module iny_maint
   logic [NumErrClasses-1:0] err_count_clear;
   logic irq_status_write;
 
-  // Unit error events
+  // ERROR EVENT STAGE
   // Events of the other units reach the log a cycle late, while the flush, CLFlush and sweep
   // events of this unit go in directly. LINE_UNKNOWN qualifies the H2D input's event, so it takes
   // the same stage.
