@@ -1047,3 +1047,50 @@ who did not read the RTL.
      - low
      - ``iny_snp`` refuses values outside 2 to 8 at elaboration.
      - ``make lint``
+
+Event stage in the maintenance unit
+-----------------------------------
+
+Laid out unit by unit, the path from the write trackers' error queue through the error log into the APB read data
+and the log registers (about 2,290 ps before placement) and the path from the tag banks' eviction pulses into the
+PERF counters did not fit one cycle. ``iny_maint`` now registers the error events, the corrected-error pulses and the
+lookup, hit, miss and eviction pulses of the other units for one cycle before its log and counters use them. The
+sources inside ``iny_maint`` (flush, CLFlush, sweep) go in directly. One reviewer read the requirements, the
+specification and the plan of the change and worked cases through it (rows N1 to N3). A verifier who did not read
+the RTL wrote tests that read STATUS, DIRTY_LOST, the PERF counters and ``irq`` at the first cycle the specification
+allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - item
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - N1
+     - PERF_SNOOPS reads 0, an APB read of it has its setup phase in cycle S, and a SnpData transfers in S. The read
+       must return 1, because a read includes every event up to the setup edge. With the stage it returns 0, and
+       PERF_PULLS misses a pull D2H Data transfer of cycle S the same way. The block already counted both one cycle
+       late before the change.
+     - low
+     - PERF_SNOOPS and PERF_PULLS count the transfer in its own cycle, with the increment formed ahead from the
+       counter register so that the late pulse only selects it. They take no stage. Lookups, hits, misses and
+       evictions, which the ports do not show, share the stage, so HITS plus MISSES still equals LOOKUPS.
+     - ``perf_port_edge_1``, ``perf_port_edge_2``
+   * - N2
+     - ARM is 1. Bank 0 writes a matching line in cycle t and applies the injection, and bank 1 writes a matching
+       line in t+1. A delayed ``ecc_injected`` clears ARM one cycle late, so the second line also takes the error.
+     - high
+     - ``ecc_injected`` is not delayed.
+     - ``a_arm_cleared`` and the injection-while-armed assertion of ``iny_maint_chk`` in every test, the ECC
+       injection tests
+   * - N3
+     - Found outside the change. Write trackers that time out on one tick leave their error queue one per cycle, so
+       the last TIMEOUT of a large tick reaches the log 60 to 90 cycles after the tick. An illegal H2D Rsp accepted
+       more than 32 cycles after the tick can reach the log in the same cycle as one of them, just after VALID was
+       cleared, and class 6 is recorded although its cause is the later one.
+     - low
+     - None. The order of such events is listed as a known issue.
+     - not covered
