@@ -22,6 +22,7 @@ TOP = "rtl/iny_dcoh.sv"
 # SOLVER SETTINGS
 MARGIN = 0.10       # share of a port's own delay added on top of it
 MARGIN_CAP = 60.0   # ps
+PORT_BUFFER = 30.0  # ps of the buffer the layout flow puts on every input and output port
 GLUE_SMALL = 60.0   # ps of wrapper logic between two units
 GLUE_DATA = 200.0   # ps of the iny_data arbiters
 STEP = 0.05         # grid of the time points
@@ -284,14 +285,14 @@ def solve(links, rows):
                 fail(f"{unit} {port}: no connection found in the RTL")
             if kind == "in2reg":
                 ports.setdefault(link, set()).add("in")
-                cons.append((link, "0", -(slack - margin), f"{unit} {port} in2reg {delay:.0f}"))
+                cons.append((link, "0", -(slack - margin - PORT_BUFFER), f"{unit} {port} in2reg {delay:.0f}"))
             elif kind == "reg2out":
                 ports.setdefault(link, set()).add("out")
-                cons.append(("0", link, PERIOD - slack + margin, f"{unit} {port} reg2out {delay:.0f}"))
+                cons.append(("0", link, PERIOD - slack + margin + PORT_BUFFER, f"{unit} {port} reg2out {delay:.0f}"))
             else:
                 ports.setdefault(link, set()).add("in")
                 ports.setdefault(links.link_of(unit, other), set()).add("out")
-                cons.append((link, links.link_of(unit, other), PERIOD - slack + margin,
+                cons.append((link, links.link_of(unit, other), PERIOD - slack + margin + 2 * PORT_BUFFER,
                              f"{unit} {port}->{other} in2out {delay:.0f}"))
     for a, b, wrapper in links.glue:
         cons.append((a, b, GLUE_DATA if wrapper == "iny_data" else GLUE_SMALL, f"glue {wrapper}"))
