@@ -33,6 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The adder map is left empty so that the flow's ABC maps every adder.
 export ADDER_MAP_FILE =
 
+# REPAIR MARGINS
+# Hold is repaired with a margin, because the detailed-route parasitics at BC took up to 12 ps from paths that the
+# repair after global routing had left just met.
+export HOLD_SLACK_MARGIN = 25
+
 # FLOORPLAN
 # scripts/pnr.sh widens the core margin of a unit whose pins need more die edge than its cells give.
 export MACRO_PLACE_HALO = 2 2
