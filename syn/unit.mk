@@ -35,8 +35,8 @@ export ADDER_MAP_FILE =
 
 # REPAIR MARGINS
 # Hold is repaired with a margin, because the detailed-route parasitics at BC took up to 12 ps from paths that the
-# repair after global routing had left just met.
-export HOLD_SLACK_MARGIN = 25
+# repair after global routing had left just met. A larger margin runs into the resizer's buffer limit.
+export HOLD_SLACK_MARGIN = 15
 
 # FLOORPLAN
 # scripts/pnr.sh widens the core margin of a unit whose pins need more die edge than its cells give.

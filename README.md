@@ -100,9 +100,9 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Hits to one set from four ports | `make test`, `set_hit_stream_1` | 1.000 lines per cycle | one line per cycle |
 | Hit latency on other IDs while a miss is held | `make test`, `hit_under_miss_id_1` | 15 cycles, as without the miss | |
 | Reads of one bank beside weak writes streamed into it at the cap | `make test`, `weak_stream_reads_1` | 0.944 lines per cycle | 0.922 from the specification's rates, PASS |
-| Synthesis of the full build at 425 MHz, slow corner, ideal clock, `rst_n` timed as a data input: worst setup slack, total | `make synth` (commit 2580428, whose RTL and synthesis files are those of this release) | +95.8 ps, 0 ns; 1,098,858 cells, 653,317 um2, 402 macros, 42 minutes, 15.5 GB peak | 0 ps, PASS |
+| Synthesis of the full build at 425 MHz, slow corner, ideal clock, `rst_n` timed as a data input: worst setup slack, total | `make synth` (commit 34197a9, whose RTL and synthesis files are those of this release) | +211.5 ps, 0 ns; 1,098,076 cells, 653,437 um2, 402 macros, 46 minutes, 15.5 GB peak | 0 ps, PASS |
 | Same, worst hold slack before clock tree synthesis | `make synth` | -65 ps | |
-| Named paths of `make synth`: reset release / snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same run) | +332 / +1,383 / +369 / +709 / +1,209 / +1,835 / +1,124 / +546 / +2,014 / +1,655 ps | 0 ps |
+| Named paths of `make synth`: reset release / snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same run) | +304 / +1,065 / +366 / +680 / +1,122 / +1,802 / +1,106 / +575 / +2,014 / +1,654 ps | 0 ps |
 | Unit layout on the design and flow files of this release, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` (commit 80fddc6, second attempt under the link budgets) | 6,196 cells, +23 / -194, +122 / -255 ps, 0 DRC, 0 unrouted, 29 minutes, 3.1 GB | FAIL |
 | Same | `make pnr`, `iny_axi_in_wr` (commit 80fddc6, second attempt) | 14,579 cells, stopped in clock tree synthesis (RSZ-0060) after 2,984 hold buffers, WC estimate -108 / -270 ps | FAIL |
 | Same | `make pnr`, `iny_h2d_in` (commit 80fddc6, first attempt) | 41,416 cells, stopped in global routing for time, WC estimate after clock tree synthesis -62 / -117 ps (setup on `events.err_valid`, hold on block inputs into `u_data.check_data`) | FAIL |
@@ -124,12 +124,12 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Mixed load, D2H half (target 80%) | Not reachable with 64 write-class transactions at the requirements' latencies (Little's law, design review R9): 26.5% in `mixed_bw`. In this mix D2H data comes only from the M victims, which are 40% of the allocations, and the snoops forward no data, so D2H cannot exceed 40% of the install rate whatever the trackers: 38.7% in `mixed_wr_200`. |
 | Snoop latency in `go_snoop_r3_2` | 64 cycles at the 99.9th percentile of all snoops, exactly the target, with no margin (seeds 3 to 5 of the same command line give 63, 62 and 64). The test snoops lines at their GO with H2D Rsp stalled, so fast responses of snoops that overtook their GO are ready at D2H Rsp in nearly every cycle. The first attempt at this target, installs in the order the fills became complete, left it at 80. The second gives the waiting class its turn at D2H Rsp after 2 fast responses instead of 8 (design review M1 to M8): 68 cycles with 4, 64 with 2. With 2 the specification's fast bound holds 16 cycles for a host with three snoops outstanding, parked ones not counted, or four with parked ones, where 8 allowed five. Tests that keep more snoops queued than that (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`, `rsp_wait_turn_1`) exceed 16 cycles with no fill pending while staying within their class bounds. Only `rsp_wait_turn_1` tells the turn values apart at the ports; the class bounds of the other tests also pass with a turn of 8. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
-| Timing (`make synth`) | The full build meets 425 MHz at the slow corner with +95.8 ps before placement, with an ideal clock and no wires. The worst paths run from `s<p>_axi_wvalid` to the upper address register of the write path (`w_upper_next`), then from the recovery state of `iny_maint` to the H2D readies. The hold figure (-64.9 ps) is before clock tree synthesis. The full build has not been placed, and the unit layouts (below) carry its timing after placement only as far as the link budgets of `syn/unit_links.txt` hold. |
+| Timing (`make synth`) | The full build meets 425 MHz at the slow corner with +211.5 ps before placement, with an ideal clock and no wires. The worst paths run from the recovery state of `iny_maint` to the H2D readies, from a tag bank's state-array write address to the weak-slot registers of `iny_wb_alloc`, and from `s<p>_axi_wvalid` to the upper address register of the write path (`w_upper_next`). The hold figure (-64.9 ps) is before clock tree synthesis. The full build has not been placed, and the unit layouts (below) carry its timing after placement only as far as the link budgets of `syn/unit_links.txt` hold. |
 | `make pnr` | No unit passes on this release. Two attempts were made at `iny_d2h_arb` and `iny_axi_in_wr` under the new link budgets, both on the RTL of this release. The first gave every port, block ports included, a minimum delay of 280 ps, and both units stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060): the shallow clock tree of `iny_d2h_arb` launches its outputs about 110 ps after the edge, so each of its 700 block outputs needed about 170 ps of hold delay (-266 ps estimate), and `iny_axi_in_wr` stopped at -33 ps after 2,978 hold buffers on its write-buffer read data, with `wready` at -59 ps of setup. The second gives block ports the minimum delays of `syn/iny_dcoh.sdc` (20 ps). `iny_d2h_arb` then routes with positive setup at both corners, and its one failing hold path runs from the block input `d2h_data_ready` straight through to the link output `wr_data_sent` (-194 ps WC, -255 ps BC), because a 20 ps block input cannot meet a link output that must hold for 280 ps; the through path needs a register or a minimum time point per link like the maximum ones. `iny_axi_in_wr` stopped again in clock tree synthesis, now on the hold of the AXI write data from the block ports into the write-buffer macros (-273 ps), whose clock pins arrive about 300 ps after the edge. One minimum delay for every link cannot fit units whose clock insertion delays run from about 110 ps to 360 ps and more, and block inputs at 20 ps need hold buffers worth the whole insertion delay of the receiving unit. The earlier passes of `iny_d2h_arb`, `iny_axi_in_lanes`, `iny_wb_alloc` and `iny_ord` were made under the old overlapping budgets on earlier RTL and no longer count. The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
-| Unit link budgets | Every link between two units has one time point in the cycle: the sender's maximum output delay is the period less that point and the receiver's maximum input delay is the point, so a path across any chain of units, through a unit from input to output included, adds up to one cycle. Every input may change 280 ps after the edge and every output must hold until then, so each unit's own run checks what its receivers assume. `scripts/unit_links.py` writes the points from the unit synthesis into `syn/unit_links.txt` and checks them against the RTL connections (outside CI). Two units cannot meet their budgets before placement, and each needs an RTL change: `iny_maint` takes `events.err` from `iny_wb_retire` (513 ps after its registers) through about 1,775 ps of logic into the APB read-data and error-log registers (-108 ps), and `iny_tag_bank` passes `snp_next_half`, `snp_next_valid`, `rt_install` and `rt_install_valid` to `port_ready` combinationally, which with the neighbours' sides exceeds the cycle (-235 ps input to output). Several other units meet their budgets before placement by only 6 to 100 ps. The clock uncertainty (50 ps) is charged again in each unit of a chain, and the glue between units in `iny_data` and `iny_mshr` is given an assumed 60 to 200 ps that only `make synth` times. |
+| Unit link budgets | Every link between two units has one time point in the cycle: the sender's maximum output delay is the period less that point and the receiver's maximum input delay is the point, so a path across any chain of units, through a unit from input to output included, adds up to one cycle. `scripts/unit_links.py` writes the points from the unit synthesis into `syn/unit_links.txt` and checks them against the RTL connections (outside CI), allowing 30 ps for the buffer that the layout flow puts on each port. Port delays count from the clock at a reference register of each unit (the middle register by name), and every port has the block's minimum delay of 20 ps, so each sender's run checks that its outputs hold until 30 ps after that clock and each receiver's run that it holds with inputs changing 20 ps after it. This holds in the assembled block only if the block's clock tree brings the reference registers of all units to one arrival within the 50 ps uncertainty. The block is not assembled, so no run checks that. `iny_tag_bank` passes `snp_next_half`, `snp_next_valid`, `rt_install` and `rt_install_valid` to `port_ready` combinationally (616 to 796 ps in its synthesis), which does not fit between the points of those links with the neighbours' sides, so `scripts/unit_links.py` leaves these four through paths out and the unit's own layout will fail on them. The fix is a registered port acceptance in S0, a change of the architecture that has not been made. The clock uncertainty is charged again in each unit of a chain, and the glue between units in `iny_data` and `iny_mshr` is given an assumed 60 to 200 ps that only `make synth` times. |
 | Reset timing | `rst_n` is timed as a data input in both SDCs, because the synchronous reset reaches every flop through logic on its D pin and every flop must leave reset in the same cycle. `make synth` reports it as the named path `reset_release`. The reset enters the block through no register of its own, so its fanout of about 55,000 flops is left to the buffering of synthesis and layout. |
 | `make gls`, `make xreset` | Both ran on the netlist of commit 6401910 and have not run on the RTL of this release or the one before. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
-| First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. |
+| First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. Write trackers that time out on one tick pass their TIMEOUT events to the log one per cycle, so the last of a large tick reaches it 60 to 90 cycles after the tick, and an event of another source whose cause came more than 32 cycles after the tick can be recorded ahead of it (design review N3). No test shows it. |
 | Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). `rd_timeout_bank_1`, `rd_timeout_banks_1` and `rd_timeout_fills_1` and `_2` check both. The block answers one timeout every 3 to 4 cycles in each bank, so the last SLVERR of a full bank comes about 630 cycles inside its bound. The ports do not show when a timeout install is due, so the harness allows the wider window from 7 tick periods after the address handshake of a read or ownership write that ends with SLVERR until that SLVERR, and while such an operation is open. A snoop placed just after the window catches an install only when it is more than a few cycles late and not the one S0 offers as the snoop arrives. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
 | Illegal Drop with timeouts off | A tracker given an illegal GO_WritePull_Drop is left as it was. With TIMEOUT_TICK 0 it then waits for a legal answer, a link-down or a reset, and so do operations of its line and an ordered write behind it (design review F15). |
