@@ -1,7 +1,8 @@
 # Timing constraints for one unit laid out alone, one clock at 425 MHz (ASAP7 units are picoseconds).
 set clk_period 2353
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set clk_uncertainty 50
+set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # REFERENCE REGISTER
 # Port delays count from the clock at one register of the unit, the middle one by name, not from the ideal edge.
@@ -29,32 +30,38 @@ set reference [get_pins [lindex [lsort $reference_pins] [expr {[llength $referen
 # Block ports (the "block" rows of the table, and rst_n) take the 40% of syn/iny_dcoh.sdc on either side.
 # rst_n is timed like the data inputs, because the synchronous reset reaches every flop through logic on
 # its D pin and every flop must see the release in the same cycle.
-# Every port has the minimum delay of syn/iny_dcoh.sdc, 20 ps. An input may change 20 ps after the reference
-# clock, and an output must hold until 30 ps after it (the 50 ps uncertainty less 20 ps), so each sender's own run
-# checks what its receivers assume.
+# A link input may change 50 ps after the reference clock, which is about the clock-to-output time of a register
+# at BC with its output buffer, and a link output must hold until then, so each sender's own run checks what its
+# receivers assume. Block ports and rst_n keep the minimum delays of syn/iny_dcoh.sdc: inputs change 20 ps after
+# the clock, and outputs hold until 30 ps after it (its 20 ps minimum output delay with the uncertainty).
 set default_point 0.50
 set block_delay [expr {0.40 * $clk_period}]
-set port_min_delay 20
+set link_change 50
+set block_input_change 20
+set block_output_hold 30
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-proc port_delay {port max min} {
+# The last argument is the time after the reference clock from which an input may change or until which an output
+# must hold. The minimum output delay is the uncertainty less that time, because the hold check of an output adds
+# the uncertainty.
+proc port_delay {port max change} {
   set options [list -clock clk -reference_pin $::reference]
   if {[get_property $port direction] eq "input"} {
     set_input_delay -max $max {*}$options $port
-    set_input_delay -min $min {*}$options $port
+    set_input_delay -min $change {*}$options $port
   } else {
     set_output_delay -max $max {*}$options $port
-    set_output_delay -min $min {*}$options $port
+    set_output_delay -min [expr {$::clk_uncertainty - $change}] {*}$options $port
   }
 }
 
 foreach port $inputs {
-  port_delay $port [expr {$default_point * $clk_period}] $port_min_delay
+  port_delay $port [expr {$default_point * $clk_period}] $link_change
 }
 foreach port [all_outputs] {
-  port_delay $port [expr {(1.0 - $default_point) * $clk_period}] $port_min_delay
+  port_delay $port [expr {(1.0 - $default_point) * $clk_period}] $link_change
 }
-port_delay [get_ports rst_n] $block_delay $port_min_delay
+port_delay [get_ports rst_n] $block_delay $block_input_change
 
 # A table row that matches no port of this unit stops the run, so a renamed port is noticed.
 set links [open $::env(INY_UNIT_LINKS) r]
@@ -71,14 +78,14 @@ while {[gets $links line] >= 0} {
     error "unit_links: $unit has no port $pattern"
   }
   foreach port $ports {
+    set input [expr {[get_property $port direction] eq "input"}]
     if {$point eq "block"} {
-      set delay $block_delay
-    } elseif {[get_property $port direction] eq "input"} {
-      set delay [expr {$point / 100.0 * $clk_period}]
+      port_delay $port $block_delay [expr {$input ? $block_input_change : $block_output_hold}]
+    } elseif {$input} {
+      port_delay $port [expr {$point / 100.0 * $clk_period}] $link_change
     } else {
-      set delay [expr {(1.0 - $point / 100.0) * $clk_period}]
+      port_delay $port [expr {(1.0 - $point / 100.0) * $clk_period}] $link_change
     }
-    port_delay $port $delay $port_min_delay
   }
 }
 close $links
