@@ -67,7 +67,7 @@ they are missing, checks the tools, and runs the test command, `make coverage`, 
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, compiled together behind a run-time selector in one copy of `rtl/`, each run against its own test (`dv/mutants/run.sh --compare ID...` also builds rows alone and compares the verdicts) |
 | `make rumur` | the two Murphi models (outside CI) |
 | `make synth` | the full 1 MiB build through the OpenROAD flow's synthesis for ASAP7, then OpenSTA at the slow corner at 425 MHz: cells, area, slack, the 20 worst paths, named paths, run time and peak memory (outside CI) |
-| `make pnr` | the OpenROAD flow to routing for each unit of the 256 KiB build alone (`syn/unit.mk`, `syn/unit.sdc`, `syn/unit_links.txt`), OpenSTA at both corners, one table row per unit; fails unless every unit passes on the current design and flow files (outside CI) |
+| `make pnr` | Two units pass on this release (`iny_d2h_arb`, `iny_wb_alloc`), one fails, two were still routing when it was made, and 12 were not laid out for time (a unit of 20,000 to 50,000 cells takes one to several hours, at most two at once). The release changes the unit constraints in four steps, each tried on the smallest units. With port delays counted from a reference register and a 20 ps minimum on every port, `iny_wb_alloc` failed setup by 36 ps on a through path, because the link points left no room for the port buffers that the flow adds, and `iny_d2h_arb` routed with -12 ps of hold at BC, because the detailed-route parasitics took that much from paths the repair after global routing had left just met. A hold margin of 25 ps, and then of 15 ps, sent `iny_d2h_arb`, `iny_axi_in_wr` and `iny_axi_in_lanes` into the resizer's buffer limit (20% of the cells) in clock tree synthesis, with 1,200 to 3,000 hold buffers on inputs that change 20 ps after the clock. Link inputs that change 50 ps after the reference clock then let `iny_d2h_arb` and `iny_wb_alloc` pass. `iny_axi_in_lanes` still reaches the buffer limit, because 1,871 of its endpoints meet hold by less than the 15 ps margin, and the margin, which the flow applies to every hold repair, needs to be limited to the repair after global routing. `iny_axi_in_wr` was not run on the final constraints, and on the earlier ones it reached the buffer limit on the AXI write data from the block ports (20 ps) into the write-buffer macros, whose clock pins arrive late in its own clock tree. `iny_tag_bank` cannot meet its link budgets (see below). `syn/pnr_report.py` takes each unit's verdict from an attempt whose own inputs (its RTL hierarchy, file-list lines, flow files, floorplan files and link rows) equal those of the current commit, so a layout stays valid across changes to other units. The hold-buffer column counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
 | `make gls` | the 256 KiB netlist in the harness with every ASAP7 cell replaced by its Liberty function and the `dv/gls` macro models, running `rw_one_line_1` and `rw_many_sets_1`, after each used cell's function is compared with the PDK's own model in Icarus (outside CI) |
 | `make xreset` | the same netlist in Icarus from X, checking that every watched control output is known after reset (outside CI) |
 
@@ -103,17 +103,19 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Synthesis of the full build at 425 MHz, slow corner, ideal clock, `rst_n` timed as a data input: worst setup slack, total | `make synth` (commit 34197a9, whose RTL and synthesis files are those of this release) | +211.5 ps, 0 ns; 1,098,076 cells, 653,437 um2, 402 macros, 46 minutes, 15.5 GB peak | 0 ps, PASS |
 | Same, worst hold slack before clock tree synthesis | `make synth` | -65 ps | |
 | Named paths of `make synth`: reset release / snoop response pick / link state to a tag bank's S3 / S2 compare with S3 forwarding / S3 decision to the S2 victim registers / tag write stage to the state macros / `slot_next` read / retire lanes / reorder slot to macro address / write data to macro rows | `make synth` (same run) | +304 / +1,065 / +366 / +680 / +1,122 / +1,802 / +1,106 / +575 / +2,014 / +1,654 ps | 0 ps |
-| Unit layout on the design and flow files of this release, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` (commit 80fddc6, second attempt under the link budgets) | 6,196 cells, +23 / -194, +122 / -255 ps, 0 DRC, 0 unrouted, 29 minutes, 3.1 GB | FAIL |
-| Same | `make pnr`, `iny_axi_in_wr` (commit 80fddc6, second attempt) | 14,579 cells, stopped in clock tree synthesis (RSZ-0060) after 2,984 hold buffers, WC estimate -108 / -270 ps | FAIL |
-| Same | `make pnr`, `iny_h2d_in` (commit 80fddc6, first attempt) | 41,416 cells, stopped in global routing for time, WC estimate after clock tree synthesis -62 / -117 ps (setup on `events.err_valid`, hold on block inputs into `u_data.check_data`) | FAIL |
-| Same, the other 14 units | `make pnr` | not laid out on this release | |
+| Unit layout on the design and flow files of this release, WC setup / hold, BC setup / hold | `make pnr`, `iny_d2h_arb` (commit e755e4a) | 6,882 cells, +50 / +32, +122 / +10 ps, 0 DRC, 0 unrouted, 814 hold buffers, 28 minutes, 3.5 GB | PASS |
+| Same | `make pnr`, `iny_wb_alloc` (commit e755e4a) | 5,451 cells, +6 / +36, +119 / +11 ps, 0 DRC, 0 unrouted, 126 hold buffers, 17 minutes, 3.1 GB | PASS |
+| Same | `make pnr`, `iny_axi_in_lanes` (commit e755e4a) | 11,042 cells, stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060) after 2,255 hold buffers, WC estimate +1 / +1 ps | FAIL |
+| Same | `make pnr`, `iny_maint` (commit e755e4a) | 14,875 cells, in detailed routing when this release was made, WC estimate after global routing -14 / +15 ps (setup on `csr.ctrl`) | not finished |
+| Same | `make pnr`, `iny_wb_cam` (commit e755e4a) | 28,203 cells, in detailed routing when this release was made, WC estimate after global routing +48 / +27 ps | not finished |
+| Same, the other 12 units | `make pnr` | not laid out on this release | |
 | 256 KiB netlist in the harness, every cell replaced by its Liberty function: `rw_one_line_1` / `rw_many_sets_1` | `make gls` (netlist of commit 6401910, 1,019,160 cells and 246 macros) | PASS / PASS, every summary figure equal to the RTL run of the 256 KiB build; 49 cell models checked against the PDK, 0 differ; synthesis 32.5 minutes, 15.8 GB in ABC; harness build 1,786 s, 6.9 GB in Verilator and about 12.6 GB in all; runs 151 s and 88 s | PASS |
 | 256 KiB netlist started from X: every control output known after reset (34 watched) | `make xreset` (same netlist) | PASS, Icarus compile 143 s and 10.0 GB, run 399 s and 3.6 GB | PASS |
-| Line and branch coverage, cover points | `make coverage` | 99.5% (1,887 of 1,896), 99.2% (1,427 of 1,438), 63 cover points | 90%, all hit |
+| Line and branch coverage, cover points | `make coverage` (in the two-core CI run) | 99.5% (1,893 of 1,902), 99.2% (1,441 of 1,452), 63 cover points | 90%, all hit |
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 35 of 35 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
-| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 59.2 minutes, 7,025 CPU-seconds (lint, test and elab 4,742, proofs beside them 790, mutant rows beside them 1,492), on commit 4d600b8 with two layouts on the other six cores; every step passed but coverage, which found 221 databases for 222 runs (fixed in ad85dad, see known issues) | 60 minutes |
+| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 68.9 minutes, 8,177 CPU-seconds (lint, test and elab 5,450, proofs beside them 958, mutant rows beside them 1,759), 394 passed, 0 failed, on commit d0d7b5c, whose RTL and tests are those of this release, with two layouts on the other six cores | 60 minutes, MISS |
 | CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 24.9 minutes, 7,589 CPU-seconds (lint, test and elab 5,060, coverage 10, proofs beside them 887, mutant rows beside them 1,630), 389 passed, 0 failed, on commit ad85dad with one layout on three of the cores | 30 minutes, PASS |
 
 ## Known issues
@@ -125,10 +127,10 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Snoop latency in `go_snoop_r3_2` | 64 cycles at the 99.9th percentile of all snoops, exactly the target, with no margin (seeds 3 to 5 of the same command line give 63, 62 and 64). The test snoops lines at their GO with H2D Rsp stalled, so fast responses of snoops that overtook their GO are ready at D2H Rsp in nearly every cycle. The first attempt at this target, installs in the order the fills became complete, left it at 80. The second gives the waiting class its turn at D2H Rsp after 2 fast responses instead of 8 (design review M1 to M8): 68 cycles with 4, 64 with 2. With 2 the specification's fast bound holds 16 cycles for a host with three snoops outstanding, parked ones not counted, or four with parked ones, where 8 allowed five. Tests that keep more snoops queued than that (`snoop_wake_burst_1`, `snoop_wait_turn_1`, `snoop_rsp_credits_1`, `rsp_wait_turn_1`) exceed 16 cycles with no fill pending while staying within their class bounds. Only `rsp_wait_turn_1` tells the turn values apart at the ports; the class bounds of the other tests also pass with a turn of 8. |
 | Snoop class at the ports | The harness decides a snoop's class from what the ports show. In `go_snoop_r3_2` nearly every snoop follows a GO of its line and may have parked, so it is held to the looser of the two bounds, and the check is weak there. |
 | Timing (`make synth`) | The full build meets 425 MHz at the slow corner with +211.5 ps before placement, with an ideal clock and no wires. The worst paths run from the recovery state of `iny_maint` to the H2D readies, from a tag bank's state-array write address to the weak-slot registers of `iny_wb_alloc`, and from `s<p>_axi_wvalid` to the upper address register of the write path (`w_upper_next`). The hold figure (-64.9 ps) is before clock tree synthesis. The full build has not been placed, and the unit layouts (below) carry its timing after placement only as far as the link budgets of `syn/unit_links.txt` hold. |
-| `make pnr` | No unit passes on this release. Two attempts were made at `iny_d2h_arb` and `iny_axi_in_wr` under the new link budgets, both on the RTL of this release. The first gave every port, block ports included, a minimum delay of 280 ps, and both units stopped in clock tree synthesis at the resizer's buffer limit (RSZ-0060): the shallow clock tree of `iny_d2h_arb` launches its outputs about 110 ps after the edge, so each of its 700 block outputs needed about 170 ps of hold delay (-266 ps estimate), and `iny_axi_in_wr` stopped at -33 ps after 2,978 hold buffers on its write-buffer read data, with `wready` at -59 ps of setup. The second gives block ports the minimum delays of `syn/iny_dcoh.sdc` (20 ps). `iny_d2h_arb` then routes with positive setup at both corners, and its one failing hold path runs from the block input `d2h_data_ready` straight through to the link output `wr_data_sent` (-194 ps WC, -255 ps BC), because a 20 ps block input cannot meet a link output that must hold for 280 ps; the through path needs a register or a minimum time point per link like the maximum ones. `iny_axi_in_wr` stopped again in clock tree synthesis, now on the hold of the AXI write data from the block ports into the write-buffer macros (-273 ps), whose clock pins arrive about 300 ps after the edge. One minimum delay for every link cannot fit units whose clock insertion delays run from about 110 ps to 360 ps and more, and block inputs at 20 ps need hold buffers worth the whole insertion delay of the receiving unit. The earlier passes of `iny_d2h_arb`, `iny_axi_in_lanes`, `iny_wb_alloc` and `iny_ord` were made under the old overlapping budgets on earlier RTL and no longer count. The hold-buffer column of `syn/pnr_report.py` counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
-| Unit link budgets | Every link between two units has one time point in the cycle: the sender's maximum output delay is the period less that point and the receiver's maximum input delay is the point, so a path across any chain of units, through a unit from input to output included, adds up to one cycle. `scripts/unit_links.py` writes the points from the unit synthesis into `syn/unit_links.txt` and checks them against the RTL connections (outside CI), allowing 30 ps for the buffer that the layout flow puts on each port. Port delays count from the clock at a reference register of each unit (the middle register by name), and every port has the block's minimum delay of 20 ps, so each sender's run checks that its outputs hold until 30 ps after that clock and each receiver's run that it holds with inputs changing 20 ps after it. This holds in the assembled block only if the block's clock tree brings the reference registers of all units to one arrival within the 50 ps uncertainty. The block is not assembled, so no run checks that. `iny_tag_bank` passes `snp_next_half`, `snp_next_valid`, `rt_install` and `rt_install_valid` to `port_ready` combinationally (616 to 796 ps in its synthesis), which does not fit between the points of those links with the neighbours' sides, so `scripts/unit_links.py` leaves these four through paths out and the unit's own layout will fail on them. The fix is a registered port acceptance in S0, a change of the architecture that has not been made. The clock uncertainty is charged again in each unit of a chain, and the glue between units in `iny_data` and `iny_mshr` is given an assumed 60 to 200 ps that only `make synth` times. |
+| `make pnr` | Two units pass on this release (`iny_d2h_arb`, `iny_wb_alloc`), one fails, two were still routing when it was made, and 12 were not laid out for time (a unit of 20,000 to 50,000 cells takes one to several hours, at most two at once). The release changes the unit constraints in four steps, each tried on the smallest units. With port delays counted from a reference register and a 20 ps minimum on every port, `iny_wb_alloc` failed setup by 36 ps on a through path, because the link points left no room for the port buffers that the flow adds, and `iny_d2h_arb` routed with -12 ps of hold at BC, because the detailed-route parasitics took that much from paths the repair after global routing had left just met. A hold margin of 25 ps, and then of 15 ps, sent `iny_d2h_arb`, `iny_axi_in_wr` and `iny_axi_in_lanes` into the resizer's buffer limit (20% of the cells) in clock tree synthesis, with 1,200 to 3,000 hold buffers on inputs that change 20 ps after the clock. Link inputs that change 50 ps after the reference clock then let `iny_d2h_arb` and `iny_wb_alloc` pass. `iny_axi_in_lanes` still reaches the buffer limit, because 1,871 of its endpoints meet hold by less than the 15 ps margin, and the margin, which the flow applies to every hold repair, needs to be limited to the repair after global routing. `iny_axi_in_wr` was not run on the final constraints, and on the earlier ones it reached the buffer limit on the AXI write data from the block ports (20 ps) into the write-buffer macros, whose clock pins arrive late in its own clock tree. `iny_tag_bank` cannot meet its link budgets (see below). `syn/pnr_report.py` takes each unit's verdict from an attempt whose own inputs (its RTL hierarchy, file-list lines, flow files, floorplan files and link rows) equal those of the current commit, so a layout stays valid across changes to other units. The hold-buffer column counts every hold buffer of a unit, because the flow's reports do not tie hold buffers to their endpoints. |
+| Unit link budgets | Every link between two units has one time point in the cycle: the sender's maximum output delay is the period less that point and the receiver's maximum input delay is the point, so a path across any chain of units, through a unit from input to output included, adds up to one cycle. `scripts/unit_links.py` writes the points from the unit synthesis into `syn/unit_links.txt` and checks them against the RTL connections (outside CI), allowing 30 ps for the buffer that the layout flow puts on each port. Port delays count from the clock at a reference register of each unit (the middle register by name). A link input may change 50 ps after that clock, about a register's clock-to-output time at BC with its output buffer, and each sender's own run checks that its link outputs hold until then. Block ports keep the minimum delays of `syn/iny_dcoh.sdc`. This holds in the assembled block only if the block's clock tree brings the reference registers of all units to one arrival within the 50 ps uncertainty. The block is not assembled, so no run checks that. `iny_tag_bank` passes its snoop, install, port, control and link inputs to `port_ready`, and `link_active` and `wt_change` to `wt_snoop_valid`, combinationally (248 to 1,035 ps in its synthesis), which does not fit between the points of those links with the neighbours' sides, so `scripts/unit_links.py` leaves 13 of its paths out and the unit's own layout will fail on them. The fix is a registered port acceptance in S0, a change of the architecture that has not been made. The clock uncertainty is charged again in each unit of a chain, and the glue between units in `iny_data` and `iny_mshr` is given an assumed 60 to 200 ps that only `make synth` times. |
 | Reset timing | `rst_n` is timed as a data input in both SDCs, because the synchronous reset reaches every flop through logic on its D pin and every flop must leave reset in the same cycle. `make synth` reports it as the named path `reset_release`. The reset enters the block through no register of its own, so its fanout of about 55,000 flops is left to the buffering of synthesis and layout. |
-| `make gls`, `make xreset` | Both ran on the netlist of commit 6401910 and have not run on the RTL of this release or the one before. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
+| `make gls`, `make xreset` | Both ran on the netlist of commit 6401910 and have not run on the RTL of this release or the two before. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. Write trackers that time out on one tick pass their TIMEOUT events to the log one per cycle, so the last of a large tick reaches it 60 to 90 cycles after the tick, and an event of another source whose cause came more than 32 cycles after the tick can be recorded ahead of it (design review N3). No test shows it. |
 | Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). `rd_timeout_bank_1`, `rd_timeout_banks_1` and `rd_timeout_fills_1` and `_2` check both. The block answers one timeout every 3 to 4 cycles in each bank, so the last SLVERR of a full bank comes about 630 cycles inside its bound. The ports do not show when a timeout install is due, so the harness allows the wider window from 7 tick periods after the address handshake of a read or ownership write that ends with SLVERR until that SLVERR, and while such an operation is open. A snoop placed just after the window catches an install only when it is more than a few cycles late and not the one S0 offers as the snoop arrives. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
@@ -152,7 +154,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb_lines` reads the tracker lines 80-to-1 five times, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. `make synth` reports each by name. |
 | Plain harness in CI | CI runs the top-level tests only on the coverage-instrumented harness (`TEST_COVERAGE=1`, 900-second limit per test). The plain `-Os` harness that `make test` builds alone is not run in CI. A test killed by the scoreboard runs to its end, so mutant rows killed that way take their whole run. |
-| CI time on two cores | The two-core run took 59.2 minutes beside two layouts, against the 60-minute limit, and its coverage step failed: the harness named each coverage database by process ID, and with a `pid_max` of 32,768 a run of that length wraps and one database overwrote another. The databases are now named by test (ad85dad), and the two `link_pulse_sweep` entries now sweep one half each (about 2.7 minutes less on two cores, 14c9a17). The two-core run was not repeated on those commits. |
+| CI time on two cores | The two-core run took 68.9 minutes against the 60-minute limit, with two layouts (seven threads) on the other six cores of the machine. It needed 8,177 CPU-seconds, about 16% more than the 7,025 of the run before at 59.2 minutes, and every step grew by 10 to 40% while the new tests add under a minute, so most of the growth is the load beside it. Even so, the 8-core run's 7,589 CPU-seconds on two cores come to about 63 minutes, so the suite must shrink to meet the limit on a two-core machine alone. The instrumented harness build (1,542 CPU-seconds) and the top-level tests (2,901) are its largest parts. The 8-core figure is from commit ad85dad and was not measured again. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
 | Formal proofs | Four of the six proofs are bounded (16 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
 | Performance monitors | `iny_perf_mon`, `iny_perf_s0` and `iny_perf_replay` reach into the tag banks, the replay buffers and the AXI ports by hierarchical name and assume four banks. Each port's read stall is charged to one bank, not to its oldest operation. |
