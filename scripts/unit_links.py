@@ -30,7 +30,7 @@ DEFAULT_POINT = "50"
 
 SDC = (REPO / "syn" / "unit.sdc").read_text()
 PERIOD = float(re.search(r"^set clk_period (\S+)", SDC, re.M).group(1))
-UNCERTAINTY = float(re.search(r"^set_clock_uncertainty (\S+)", SDC, re.M).group(1))
+UNCERTAINTY = float(re.search(r"^set clk_uncertainty (\S+)", SDC, re.M).group(1))
 
 
 def fail(message):
