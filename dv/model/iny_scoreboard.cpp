@@ -771,6 +771,7 @@ void Scoreboard::d2h_data(const D2hData &message) { core_->d2h_data(message); }
 void Scoreboard::h2d_req(const H2dReq &message) { core_->h2d_req(message); }
 void Scoreboard::h2d_rsp(const H2dRsp &message) { core_->h2d_rsp(message); }
 void Scoreboard::h2d_data(const H2dData &message) { core_->h2d_data(message); }
+const RspVerdict &Scoreboard::last_rsp() const { return core_->last_rsp(); }
 void Scoreboard::reset_asserted(uint64_t cycle) { core_->reset_asserted(cycle); }
 void Scoreboard::reset_released(uint64_t cycle) { core_->reset_released(cycle); }
 void Scoreboard::link_active(uint64_t cycle) { core_->link_active(cycle); }

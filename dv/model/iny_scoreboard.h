@@ -192,6 +192,16 @@ struct SbCounters {
   uint64_t host_anomalies;  // H2D messages the block is specified to drop
 };
 
+// How the block must take one H2D Rsp
+struct RspVerdict {
+  bool accepted = false;
+  bool retired = false;      // the tracker was freed by it
+  bool pull = false;         // D2H Data owed with its UQID
+  int error_class = -1;      // err_class it logs, -1 for none
+  uint64_t line = 0;         // line it logs
+  bool line_either = false;  // address 0 is also correct
+};
+
 namespace iny {
 class ScoreboardCore;
 }
@@ -219,6 +229,7 @@ class Scoreboard {
   void h2d_req(const H2dReq &message);
   void h2d_rsp(const H2dRsp &message);
   void h2d_data(const H2dData &message);
+  const RspVerdict &last_rsp() const;  // verdict on the last h2d_rsp call
 
   // Reset and link
   void reset_asserted(uint64_t cycle);

@@ -120,6 +120,7 @@ struct Tracker {
   Line data{};
   bool data_poison = false;
   uint64_t data_cycle = 0;
+  uint64_t retired = 0;  // cycle of its last H2D message
 };
 
 struct Pull {
@@ -203,6 +204,7 @@ class ScoreboardCore {
   void h2d_req(const H2dReq &message);
   void h2d_rsp(const H2dRsp &message);
   void h2d_data(const H2dData &message);
+  const RspVerdict &last_rsp() const { return last_rsp_; }
   void reset_asserted(uint64_t cycle);
   void reset_released(uint64_t cycle);
   void link_active(uint64_t cycle);
@@ -313,6 +315,7 @@ class ScoreboardCore {
   std::unordered_map<uint64_t, LineRecord> lines_;
   std::array<Tracker, 325> trackers_;
   std::unordered_map<uint32_t, Pull> pulls_;
+  RspVerdict last_rsp_;
   std::unordered_map<uint32_t, Snoop> snoops_;
   std::unordered_map<uint64_t, Line> host_;
   bool flush_open_ = false;

@@ -2,6 +2,7 @@
 #include <cinttypes>
 #include <cstring>
 
+#include "iny_log_model.h"
 #include "iny_scoreboard_core.h"
 
 namespace iny {
@@ -270,24 +271,35 @@ void ScoreboardCore::d2h_req(const D2hReq &message) {
 
 void ScoreboardCore::h2d_rsp(const H2dRsp &message) {
   using namespace h2d_rsp;
+  last_rsp_ = RspVerdict{};
   if (!link_open(message.cycle, "H2D Rsp")) return;
   const uint32_t cqid = message.cqid;
   const uint64_t cycle = message.cycle;
   const std::string name = std::string(h2d_rsp_name(message.opcode)) +
                            (message.opcode == GO ? std::string(" ") + go_name(message.go_state) : "") +
                            " CQID " + std::to_string(cqid);
+  RspVerdict &verdict = last_rsp_;
+  verdict.error_class = err_class::IllegalMessage;
 
   if (cqid == kCqidCacheFlushed) {
     Tracker &tracker = trackers_[cqid];
     if (tracker.busy && message.opcode == GO && message.go_state == go_state::I) {
       tracker.busy = false;
       flush_open_ = false;
+      verdict = RspVerdict{true, true, false, -1, 0, false};
     } else {
+      if (tracker.busy && message.opcode == GO_WritePull_Drop) verdict.error_class = err_class::IllegalDrop;
       anomaly(cycle, name);
     }
     return;
   }
   if (cqid >= trackers_.size() || !trackers_[cqid].busy) {
+    // A message in the cycle its tracker retired, on the lane after the one that retired it, may still find
+    // the tracker bound, so it may log the tracker's line.
+    if (cqid < trackers_.size() && trackers_[cqid].retired == cycle) {
+      verdict.line = trackers_[cqid].line;
+      verdict.line_either = true;
+    }
     anomaly(cycle, name + " names no busy tracker");
     return;
   }
@@ -299,7 +311,9 @@ void ScoreboardCore::h2d_rsp(const H2dRsp &message) {
     tracker.busy = false;
     return;
   }
+  verdict.line = tracker.line;
   if (!host_rsp_accepted(rec.state, message.opcode, message.go_state)) {
+    if (message.opcode == GO_WritePull_Drop) verdict.error_class = err_class::IllegalDrop;
     anomaly(cycle, name + " not legal for " + d2h_req_name(tracker.opcode));
     return;
   }
@@ -312,6 +326,16 @@ void ScoreboardCore::h2d_rsp(const H2dRsp &message) {
   line_event(tracker.line, event, &effect);
   tracker_effect(cqid, tracker, effect, &message, cycle);
   if (LineHistory *h = history(tracker.line)) h->link.push_back({cycle, true, tracker.opcode, cqid, effect.retired});
+
+  verdict.accepted = true;
+  verdict.retired = effect.retired;
+  verdict.pull = effect.pull;
+  verdict.error_class = -1;
+  if (message.opcode == GO_ERR_WritePull) {
+    verdict.error_class = err_class::GoErrWritePull;
+  } else if (message.opcode == GO && message.go_state == go_state::Err) {
+    verdict.error_class = err_class::GoErr;
+  }
 }
 
 void ScoreboardCore::h2d_data(const H2dData &message) {
@@ -412,6 +436,7 @@ void ScoreboardCore::tracker_effect(uint32_t cqid, Tracker &tracker, const HostE
 
   if (effect.retired) {
     tracker.busy = false;
+    tracker.retired = cycle;
     if (tracker.opcode == WOWrInv || tracker.opcode == WOWrInvF) --weak_outstanding_;
     if (op) {
       op->link_done = true;
