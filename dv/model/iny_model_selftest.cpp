@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "iny_line_model.h"
 #include "iny_log_model.h"
 #include "iny_ref_model.h"
 #include "iny_scoreboard.h"
@@ -35,6 +36,23 @@ Line initial_of(uint64_t line) {
 }
 
 uint32_t read_cqid(uint64_t line, uint32_t index) { return (bank_of(line) << 6) | index; }
+
+// One H2D Rsp as the host sends it
+struct Rsp {
+  uint32_t opcode;
+  uint32_t uqid = 0;
+  uint32_t go = go_state::I;
+};
+
+// Expected verdict on one H2D Rsp
+struct Verdict {
+  bool accepted;
+  bool retired;
+  bool pull;
+  int error_class;
+  bool either = false;   // an illegal message may log the line or address 0
+  bool unbound = false;  // an illegal message logs address 0
+};
 
 // A host, a clock and the scoreboard, driven by hand.
 class Bench {
@@ -105,6 +123,35 @@ class Bench {
     sb_.h2d_rsp(H2dRsp{0, opcode, cqid, go, uqid, ++now_});
   }
   void go(uint32_t cqid, uint32_t state) { hrsp(h2d_rsp::GO, cqid, 0, state); }
+
+  // Two H2D Rsp messages of one tracker in one cycle, lane 0 first, each checked against its verdict
+  void hrsp_pair(uint32_t cqid, uint64_t line, const Rsp &lane0, const Rsp &lane1, const Verdict &want0,
+                 const Verdict &want1) {
+    const uint64_t cycle = ++now_;
+    sb_.h2d_rsp(H2dRsp{0, lane0.opcode, cqid, lane0.go, lane0.uqid, cycle});
+    check_verdict("lane 0", line, want0);
+    sb_.h2d_rsp(H2dRsp{1, lane1.opcode, cqid, lane1.go, lane1.uqid, cycle});
+    check_verdict("lane 1", line, want1);
+  }
+  void hrsp_checked(uint32_t cqid, uint64_t line, const Rsp &message, const Verdict &want) {
+    sb_.h2d_rsp(H2dRsp{0, message.opcode, cqid, message.go, message.uqid, ++now_});
+    check_verdict("later message", line, want);
+  }
+  void check_verdict(const char *which, uint64_t line, const Verdict &want) {
+    const RspVerdict &got = sb_.last_rsp();
+    bool good = got.accepted == want.accepted && got.retired == want.retired && got.pull == want.pull &&
+                got.error_class == want.error_class;
+    if (!want.accepted) good = good && got.line == (want.unbound ? 0 : line) && got.line_either == want.either;
+    if (good) return;
+    fprintf(log_,
+            "self-test: cycle %llu %s verdict accepted %d retired %d pull %d class %d line 0x%llx either %d, "
+            "expected accepted %d retired %d pull %d class %d\n",
+            (unsigned long long)now_, which, got.accepted, got.retired, got.pull, got.error_class,
+            (unsigned long long)got.line, got.line_either, want.accepted, want.retired, want.pull, want.error_class);
+    ++misses_;
+  }
+  int misses() const { return misses_; }
+
   void hdata(uint32_t cqid, const Line &value, bool poison = false) {
     H2dData message{cqid, {}, poison, ++now_};
     memcpy(message.data, value.data(), kLineBytes);
@@ -153,13 +200,15 @@ class Bench {
   Scoreboard sb_;
   uint64_t now_ = 0;
   std::map<uint64_t, Line> host_;
+  int misses_ = 0;
 };
 
 struct Case {
-  const char *name;
+  std::string name;
   const char *expect;  // nullptr: no error allowed, else text of the first expected error
   std::function<void(Bench &)> body;
   SbConfig config = SbConfig{false, 0, {0, 0, 0, 0}, 32};
+  int anomalies = -1;  // host messages the block must drop, -1 when not counted
 };
 
 constexpr uint64_t X = 0x1234;
@@ -1476,6 +1525,365 @@ std::vector<Case> illegal_cases() {
   return cases;
 }
 
+// TWO H2D RSP OF ONE TRACKER IN ONE CYCLE
+
+const Verdict kTaken{true, false, false, -1};
+const Verdict kPull{true, false, true, -1};
+const Verdict kRetire{true, true, false, -1};
+const Verdict kPullRetire{true, true, true, -1};
+const Verdict kGoErrRetire{true, true, false, err_class::GoErr};
+const Verdict kPullErrRetire{true, true, true, err_class::GoErrWritePull};
+const Verdict kIllegal{false, false, false, err_class::IllegalMessage};
+const Verdict kIllegalAfterRetire{false, false, false, err_class::IllegalMessage, true};
+const Verdict kIllegalUnbound{false, false, false, err_class::IllegalMessage, false, true};
+
+constexpr uint64_t kPartial = 0x0000ffff0000ff00ull;
+constexpr uint32_t kPort = 0;
+constexpr uint32_t kId = 3;
+const SbConfig kCleanEvictConfig{false, clean_policy::Evict, {0, 0, 0, 0}, 32};
+const SbConfig kCleanNoDataConfig{false, clean_policy::EvictNoData, {0, 0, 0, 0}, 32};
+
+// Write of X with its request on kW0
+void write_request(Bench &t, uint32_t user, uint32_t opcode, const Line &value, uint64_t strb) {
+  t.aw(kPort, kId, X << 6, user);
+  t.w(kPort, value, strb);
+  t.req(opcode, kW0, X);
+}
+
+void wrinv(Bench &t, const Line &value) {
+  write_request(t, write_class::Strong, d2h_req::WrInv, value, kPartial);
+}
+
+// Evict of X from the state a read miss leaves
+void evict(Bench &t, uint32_t opcode, const Line &dirty) {
+  if (opcode == d2h_req::DirtyEvict) {
+    dirty_line(t, X, dirty);
+  } else {
+    t.read_miss(1, 1, X, 0, go_state::E);
+  }
+  t.req(opcode, kW0, X);
+}
+
+// The written value read back through a miss
+void read_back(Bench &t) {
+  t.read_miss(2, 0, X, 4, go_state::S);
+  t.flush_all();
+}
+
+constexpr uint32_t kNoMessage = 7;  // outside h2d_rsp_op_e
+
+struct WeakPair {
+  const char *name;
+  Rsp lane0, lane1;
+  Verdict want0, want1;
+  Rsp later;           // kNoMessage when nothing follows
+  Verdict want_later;
+  bool failed;
+  uint32_t uqid;       // of the legal pull
+};
+
+std::vector<WeakPair> weak_pairs() {
+  using namespace h2d_rsp;
+  const Rsp none{kNoMessage};
+  const Verdict unused{};
+  return {
+      {"Fast_GO_WritePull then ExtCmp", {Fast_GO_WritePull, 70}, {ExtCmp}, kPull, kRetire, none, unused, false, 70},
+      {"ExtCmp then Fast_GO_WritePull", {ExtCmp}, {Fast_GO_WritePull, 71}, kTaken, kPullRetire, none, unused, false,
+       71},
+      {"ExtCmp twice", {ExtCmp}, {ExtCmp}, kTaken, kIllegal, {Fast_GO_WritePull, 72}, kPullRetire, false, 72},
+      {"Fast_GO_WritePull twice", {Fast_GO_WritePull, 73}, {Fast_GO_WritePull, 74}, kPull, kIllegal, {ExtCmp},
+       kRetire, false, 73},
+      {"ExtCmp then GO_ERR_WritePull", {ExtCmp}, {GO_ERR_WritePull, 75}, kTaken, kPullErrRetire, none, unused, true,
+       75},
+      {"GO_ERR_WritePull then ExtCmp", {GO_ERR_WritePull, 76}, {ExtCmp}, kPullErrRetire, kIllegalAfterRetire, none,
+       unused, true, 76},
+  };
+}
+
+std::vector<Case> same_cycle_cases() {
+  using namespace h2d_rsp;
+  std::vector<Case> cases;
+
+  // WRINV
+  cases.push_back({"WrInv, WritePull and GO-I in one cycle, B OKAY before the pull data", nullptr, [](Bench &t) {
+                     wrinv(t, pattern(60));
+                     t.hrsp_pair(kW0, X, {WritePull, 50}, {GO}, kPull, kRetire);
+                     t.b(kPort, kId);
+                     t.data(50, X, pattern(60), kPartial);
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 0});
+
+  cases.push_back({"WrInv, WritePull and GO-I in one cycle, a later GO-I is illegal and logs address 0", nullptr,
+                   [](Bench &t) {
+                     wrinv(t, pattern(61));
+                     t.hrsp_pair(kW0, X, {WritePull, 50}, {GO}, kPull, kRetire);
+                     t.data(50, X, pattern(61), kPartial);
+                     t.hrsp_checked(kW0, X, {GO}, kIllegalUnbound);
+                     t.b(kPort, kId);
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 1});
+
+  cases.push_back({"WrInv, WritePull and GO-Err in one cycle, SLVERR and the data still pulled", nullptr,
+                   [](Bench &t) {
+                     wrinv(t, pattern(62));
+                     t.hrsp_pair(kW0, X, {WritePull, 51}, {GO, 0, go_state::Err}, kPull, kGoErrRetire);
+                     t.data(51, X, pattern(62), kPartial, false, false, false);
+                     t.b(kPort, kId, axi_resp::SLVERR);
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 0});
+
+  cases.push_back({"WrInv, GO-I before WritePull in one cycle, the GO is dropped and a later GO-I completes",
+                   nullptr, [](Bench &t) {
+                     wrinv(t, pattern(63));
+                     t.hrsp_pair(kW0, X, {GO}, {WritePull, 52}, kIllegal, kPull);
+                     t.data(52, X, pattern(63), kPartial);
+                     t.hrsp_checked(kW0, X, {GO}, kRetire);
+                     t.b(kPort, kId);
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 1});
+
+  cases.push_back({"WrInv, two WritePulls in one cycle, one pull data and a later GO-I completes", nullptr,
+                   [](Bench &t) {
+                     wrinv(t, pattern(64));
+                     t.hrsp_pair(kW0, X, {WritePull, 53}, {WritePull, 54}, kPull, kIllegal);
+                     t.data(53, X, pattern(64), kPartial);
+                     t.hrsp_checked(kW0, X, {GO}, kRetire);
+                     t.b(kPort, kId);
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 1});
+
+  cases.push_back({"WrInv, WritePull and GO_WritePull in one cycle, the GO_WritePull is dropped", nullptr,
+                   [](Bench &t) {
+                     wrinv(t, pattern(65));
+                     t.hrsp_pair(kW0, X, {WritePull, 55}, {GO_WritePull, 56}, kPull, kIllegal);
+                     t.data(55, X, pattern(65), kPartial);
+                     t.hrsp_checked(kW0, X, {GO}, kRetire);
+                     t.b(kPort, kId);
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 1});
+
+  // DIRTYEVICT AND ITOMWR
+  cases.push_back({"DirtyEvict, two GO_WritePulls in one cycle, one pull data", nullptr, [](Bench &t) {
+                     evict(t, d2h_req::DirtyEvict, pattern(66));
+                     t.hrsp_pair(kW0, X, {GO_WritePull, 57}, {GO_WritePull, 58}, kPullRetire,
+                                 kIllegalAfterRetire);
+                     t.data(57, X, pattern(66));
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 1});
+
+  cases.push_back({"ItoMWr, two GO_WritePulls in one cycle, B OKAY and one pull data", nullptr, [](Bench &t) {
+                     write_request(t, write_class::Strong, d2h_req::ItoMWr, pattern(67), kAll);
+                     t.hrsp_pair(kW0, X, {GO_WritePull, 59}, {GO_WritePull, 60}, kPullRetire,
+                                 kIllegalAfterRetire);
+                     t.b(kPort, kId);
+                     t.data(59, X, pattern(67));
+                     read_back(t);
+                   },
+                   SbConfig{false, 0, {0, 0, 0, 0}, 32}, 1});
+
+  // CLEAN EVICTS
+  cases.push_back({"CleanEvict, GO_WritePull_Drop then GO_WritePull in one cycle, no data", nullptr,
+                   [](Bench &t) {
+                     evict(t, d2h_req::CleanEvict, Line{});
+                     t.hrsp_pair(kW0, X, {GO_WritePull_Drop}, {GO_WritePull, 61}, kRetire, kIllegalAfterRetire);
+                     read_back(t);
+                   },
+                   kCleanEvictConfig, 1});
+
+  cases.push_back({"CleanEvict, GO_WritePull then GO_WritePull_Drop in one cycle, the data sent once", nullptr,
+                   [](Bench &t) {
+                     evict(t, d2h_req::CleanEvict, Line{});
+                     t.hrsp_pair(kW0, X, {GO_WritePull, 62}, {GO_WritePull_Drop}, kPullRetire,
+                                 kIllegalAfterRetire);
+                     t.data(62, X, initial_of(X));
+                     read_back(t);
+                   },
+                   kCleanEvictConfig, 1});
+
+  cases.push_back({"CleanEvictNoData, two GO-I in one cycle", nullptr, [](Bench &t) {
+                     evict(t, d2h_req::CleanEvictNoData, Line{});
+                     t.hrsp_pair(kW0, X, {GO}, {GO}, kRetire, kIllegalAfterRetire);
+                     read_back(t);
+                   },
+                   kCleanNoDataConfig, 1});
+
+  // WEAK WRITES
+  for (uint32_t opcode : {d2h_req::WOWrInv, d2h_req::WOWrInvF}) {
+    const uint64_t strb = opcode == d2h_req::WOWrInv ? kPartial : kAll;
+    uint64_t seed = 80;
+    for (const WeakPair &pair : weak_pairs()) {
+      const Line value = pattern(seed++);
+      const int dropped = (!pair.want0.accepted) + (!pair.want1.accepted);
+      cases.push_back({std::string(d2h_req_name(opcode)) + ", " + pair.name + " in one cycle", nullptr,
+                       [=](Bench &t) {
+                         write_request(t, write_class::Weak, opcode, value, strb);
+                         t.hrsp_pair(kW0, X, pair.lane0, pair.lane1, pair.want0, pair.want1);
+                         if (pair.later.opcode != kNoMessage) t.hrsp_checked(kW0, X, pair.later, pair.want_later);
+                         t.data(pair.uqid, X, value, strb, false, false, !pair.failed);
+                         t.b(kPort, kId, pair.failed ? axi_resp::SLVERR : axi_resp::OKAY);
+                         read_back(t);
+                       },
+                       SbConfig{false, 0, {0, 0, 0, 0}, 32}, dropped});
+    }
+  }
+  return cases;
+}
+
+// A block that judges the lane-1 message without the effect of lane 0
+std::vector<Case> same_cycle_faults() {
+  using namespace h2d_rsp;
+  std::vector<Case> cases;
+
+  cases.push_back({"WrInv, WritePull and GO-I in one cycle, the B never returned", "write never completed",
+                   [](Bench &t) {
+                     wrinv(t, pattern(60));
+                     t.hrsp_pair(kW0, X, {WritePull, 50}, {GO}, kPull, kRetire);
+                     t.data(50, X, pattern(60), kPartial);
+                   }});
+
+  cases.push_back({"WrInv, WritePull and GO-I in one cycle, the B returned after a later GO-Err",
+                   "SLVERR write with no failed request", [](Bench &t) {
+                     wrinv(t, pattern(60));
+                     t.hrsp_pair(kW0, X, {WritePull, 50}, {GO}, kPull, kRetire);
+                     t.data(50, X, pattern(60), kPartial);
+                     t.hrsp_checked(kW0, X, {GO, 0, go_state::Err}, kIllegalUnbound);
+                     t.b(kPort, kId, axi_resp::SLVERR);
+                   }});
+
+  cases.push_back({"WrInv, WritePull and GO-Err in one cycle, B OKAY", "OKAY although the line operation failed",
+                   [](Bench &t) {
+                     wrinv(t, pattern(62));
+                     t.hrsp_pair(kW0, X, {WritePull, 51}, {GO, 0, go_state::Err}, kPull, kGoErrRetire);
+                     t.data(51, X, pattern(62), kPartial, false, false, false);
+                     t.b(kPort, kId);
+                   }});
+
+  cases.push_back({"WrInv, two WritePulls in one cycle, pull data for both", "no pull or snoop owed",
+                   [](Bench &t) {
+                     wrinv(t, pattern(64));
+                     t.hrsp_pair(kW0, X, {WritePull, 53}, {WritePull, 54}, kPull, kIllegal);
+                     t.data(53, X, pattern(64), kPartial);
+                     t.data(54, X, pattern(64), kPartial);
+                   }});
+
+  cases.push_back({"WrInv, two WritePulls in one cycle, pull data with the dropped pull's UQID",
+                   "pull never answered with D2H Data", [](Bench &t) {
+                     wrinv(t, pattern(64));
+                     t.hrsp_pair(kW0, X, {WritePull, 53}, {WritePull, 54}, kPull, kIllegal);
+                     t.data(54, X, pattern(64), kPartial);
+                     t.go(kW0, go_state::I);
+                     t.b(kPort, kId);
+                   }});
+
+  cases.push_back({"WrInv, WritePull and GO_WritePull in one cycle, the GO_WritePull pulls again",
+                   "no pull or snoop owed", [](Bench &t) {
+                     wrinv(t, pattern(65));
+                     t.hrsp_pair(kW0, X, {WritePull, 55}, {GO_WritePull, 56}, kPull, kIllegal);
+                     t.data(55, X, pattern(65), kPartial);
+                     t.data(56, X, pattern(65), kPartial);
+                     t.b(kPort, kId);
+                   }});
+
+  cases.push_back({"DirtyEvict, two GO_WritePulls in one cycle, pull data for both", "no pull or snoop owed",
+                   [](Bench &t) {
+                     evict(t, d2h_req::DirtyEvict, pattern(66));
+                     t.hrsp_pair(kW0, X, {GO_WritePull, 57}, {GO_WritePull, 58}, kPullRetire,
+                                 kIllegalAfterRetire);
+                     t.data(57, X, pattern(66));
+                     t.data(58, X, pattern(66));
+                   }});
+
+  cases.push_back({"ItoMWr, two GO_WritePulls in one cycle, pull data for both", "no pull or snoop owed",
+                   [](Bench &t) {
+                     write_request(t, write_class::Strong, d2h_req::ItoMWr, pattern(67), kAll);
+                     t.hrsp_pair(kW0, X, {GO_WritePull, 59}, {GO_WritePull, 60}, kPullRetire,
+                                 kIllegalAfterRetire);
+                     t.b(kPort, kId);
+                     t.data(59, X, pattern(67));
+                     t.data(60, X, pattern(67));
+                   }});
+
+  cases.push_back({"CleanEvict, GO_WritePull_Drop then GO_WritePull in one cycle, data sent",
+                   "no pull or snoop owed", [](Bench &t) {
+                     evict(t, d2h_req::CleanEvict, Line{});
+                     t.hrsp_pair(kW0, X, {GO_WritePull_Drop}, {GO_WritePull, 61}, kRetire, kIllegalAfterRetire);
+                     t.data(61, X, initial_of(X));
+                   },
+                   kCleanEvictConfig});
+
+  cases.push_back({"CleanEvict, GO_WritePull then GO_WritePull_Drop in one cycle, no data",
+                   "pull never answered with D2H Data", [](Bench &t) {
+                     evict(t, d2h_req::CleanEvict, Line{});
+                     t.hrsp_pair(kW0, X, {GO_WritePull, 62}, {GO_WritePull_Drop}, kPullRetire,
+                                 kIllegalAfterRetire);
+                   },
+                   kCleanEvictConfig});
+
+  for (uint32_t opcode : {d2h_req::WOWrInv, d2h_req::WOWrInvF}) {
+    const std::string request = d2h_req_name(opcode);
+    const uint64_t strb = opcode == d2h_req::WOWrInv ? kPartial : kAll;
+    const Line value = pattern(90);
+    auto start = [=](Bench &t) { write_request(t, write_class::Weak, opcode, value, strb); };
+
+    cases.push_back({request + ", Fast_GO_WritePull then ExtCmp in one cycle, the B never returned",
+                     "write never completed", [=](Bench &t) {
+                       start(t);
+                       t.hrsp_pair(kW0, X, {Fast_GO_WritePull, 70}, {ExtCmp}, kPull, kRetire);
+                       t.data(70, X, value, strb);
+                     }});
+
+    cases.push_back({request + ", ExtCmp then Fast_GO_WritePull in one cycle, no pull data",
+                     "pull never answered with D2H Data", [=](Bench &t) {
+                       start(t);
+                       t.hrsp_pair(kW0, X, {ExtCmp}, {Fast_GO_WritePull, 71}, kTaken, kPullRetire);
+                       t.b(kPort, kId);
+                     }});
+
+    cases.push_back({request + ", ExtCmp twice in one cycle, B OKAY without Fast_GO_WritePull",
+                     "B returned before the line operation completed", [=](Bench &t) {
+                       start(t);
+                       t.hrsp_pair(kW0, X, {ExtCmp}, {ExtCmp}, kTaken, kIllegal);
+                       t.b(kPort, kId);
+                       t.hrsp(Fast_GO_WritePull, kW0, 72);
+                       t.data(72, X, value, strb);
+                     }});
+
+    cases.push_back({request + ", Fast_GO_WritePull twice in one cycle, pull data for both",
+                     "no pull or snoop owed", [=](Bench &t) {
+                       start(t);
+                       t.hrsp_pair(kW0, X, {Fast_GO_WritePull, 73}, {Fast_GO_WritePull, 74}, kPull, kIllegal);
+                       t.data(73, X, value, strb);
+                       t.data(74, X, value, strb);
+                       t.hrsp(ExtCmp, kW0);
+                       t.b(kPort, kId);
+                     }});
+
+    cases.push_back({request + ", ExtCmp then GO_ERR_WritePull in one cycle, B OKAY",
+                     "OKAY although the line operation failed", [=](Bench &t) {
+                       start(t);
+                       t.hrsp_pair(kW0, X, {ExtCmp}, {GO_ERR_WritePull, 75}, kTaken, kPullErrRetire);
+                       t.data(75, X, value, strb, false, false, false);
+                       t.b(kPort, kId);
+                     }});
+
+    cases.push_back({request + ", GO_ERR_WritePull then ExtCmp in one cycle, B OKAY",
+                     "OKAY although the line operation failed", [=](Bench &t) {
+                       start(t);
+                       t.hrsp_pair(kW0, X, {GO_ERR_WritePull, 76}, {ExtCmp}, kPullErrRetire, kIllegalAfterRetire);
+                       t.data(76, X, value, strb, false, false, false);
+                       t.b(kPort, kId);
+                     }});
+  }
+  return cases;
+}
+
 // Checks of the burst split against hand-worked addresses
 int burst_checks() {
   int failures = 0;
@@ -1962,34 +2370,47 @@ int main() {
   int run = 5;
   if (!burst_failures) printf("pass burst split\n");
 
-  for (auto &test : legal_cases()) {
+  std::vector<Case> legal = legal_cases();
+  for (auto &test : same_cycle_cases()) legal.push_back(test);
+  for (auto &test : legal) {
     Bench bench(test.config);
     test.body(bench);
     const int errors = bench.finish();
+    const uint64_t dropped = bench.sb().counters().host_anomalies;
     ++run;
-    if (errors) {
+    if (errors || bench.misses()) {
       ++failures;
-      printf("FAIL legal: %s: %d errors\n%s", test.name, errors, bench.log_text().c_str());
+      printf("FAIL legal: %s: %d errors, %d self-test misses\n%s", test.name.c_str(), errors, bench.misses(),
+             bench.log_text().c_str());
+    } else if (test.anomalies >= 0 && dropped != uint64_t(test.anomalies)) {
+      ++failures;
+      printf("FAIL legal: %s: %llu host messages dropped, expected %d\n%s", test.name.c_str(),
+             (unsigned long long)dropped, test.anomalies, bench.log_text().c_str());
     } else {
-      printf("pass legal: %s\n", test.name);
+      printf("pass legal: %s\n", test.name.c_str());
     }
   }
 
-  for (auto &test : illegal_cases()) {
+  std::vector<Case> illegal = illegal_cases();
+  for (auto &test : same_cycle_faults()) illegal.push_back(test);
+  for (auto &test : illegal) {
     Bench bench(test.config);
     test.body(bench);
     bench.finish();
     ++run;
     const std::string log = bench.log_text();
-    if (bench.sb().errors() == 0) {
+    if (bench.misses()) {
       ++failures;
-      printf("FAIL illegal: %s: not flagged\n", test.name);
+      printf("FAIL illegal: %s: %d self-test misses\n%s", test.name.c_str(), bench.misses(), log.c_str());
+    } else if (bench.sb().errors() == 0) {
+      ++failures;
+      printf("FAIL illegal: %s: not flagged\n", test.name.c_str());
     } else if (log.find(test.expect) == std::string::npos) {
       ++failures;
-      printf("FAIL illegal: %s: flagged, but not with \"%s\"\n%s", test.name, test.expect,
+      printf("FAIL illegal: %s: flagged, but not with \"%s\"\n%s", test.name.c_str(), test.expect,
              log.c_str());
     } else {
-      printf("pass illegal: %s\n", test.name);
+      printf("pass illegal: %s\n", test.name.c_str());
     }
   }
 
