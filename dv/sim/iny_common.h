@@ -51,6 +51,7 @@ struct SimOptions {
   uint64_t seed = 1;
   double host_lat_ns = -1.0;     // fixed answer latency, negative draws 200..900 ns
   double host_wr_lat_ns = -1.0;  // write answers only
+  double host_go_with_pull = 0.0;  // split WrInv answers with the GO right behind the WritePull
   double snoop_rate = -1.0;      // negative takes the scenario default
   uint64_t cycles = 0;           // zero takes the scenario default
   int ports = 0;                 // zero takes the scenario default

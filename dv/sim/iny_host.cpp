@@ -439,6 +439,39 @@ void HostModel::release_follows(uint64_t at) {
   follows_.clear();
 }
 
+bool HostModel::take_held(uint32_t cqid) {
+  for (auto it = held_.begin(); it != held_.end(); ++it) {
+    Request &r = requests_[it->first];
+    if (it->first != cqid || !r.busy || r.gen != it->second) continue;
+    held_.erase(it);
+    r.answered = true;
+    return true;
+  }
+  return false;
+}
+
+uint32_t HostModel::send_pull(uint32_t opcode, uint32_t cqid) {
+  Request &r = requests_[cqid];
+  const uint32_t uqid = new_uqid();
+  const bool discard = opcode == iny::h2d_rsp::GO_ERR_WritePull ||
+                       (r.op == iny::d2h_req::CleanEvict && r.taken);
+  pulls_[uqid] = {cqid, r.op, r.line, discard, false, r.gen};
+  auto trip = trips_.find(r.gen);
+  if (trip != trips_.end()) ++trip->second.pulls;
+  info(r.line).pull = uqid;
+  ++stats.pulls;
+  send_raw_rsp(opcode, cqid, iny::go_state::I, uqid);
+  return uqid;
+}
+
+// A raw GO_WritePull_Drop has already closed a CleanEvict.
+void HostModel::close_request(uint32_t cqid) {
+  Request &r = requests_[cqid];
+  if (!r.busy) return;
+  r.remaining = 1;
+  message_done(cqid, r.gen, now_);
+}
+
 bool HostModel::release_answer(uint64_t line_addr, uint64_t at) {
   for (auto it = held_.begin(); it != held_.end(); ++it) {
     const Request &r = requests_[it->first];
@@ -531,7 +564,12 @@ bool HostModel::answer_write(uint32_t cqid, uint64_t cycle) {
         r.remaining = 2;
         r.go_state = err ? iny::go_state::Err : iny::go_state::I;
         if (err) ++stats.go_err;
-        queue_pull(iny::h2d_rsp::WritePull, cqid, true);
+        if (knobs.go_with_pull > 0 && rng_.chance(knobs.go_with_pull)) {
+          queue_pull(iny::h2d_rsp::WritePull, cqid, false);
+          queue_rsp(iny::h2d_rsp::GO, cqid, r.go_state, 0);
+        } else {
+          queue_pull(iny::h2d_rsp::WritePull, cqid, true);
+        }
       } else if (err) {
         ++stats.wr_err;
         queue_pull(iny::h2d_rsp::GO_ERR_WritePull, cqid, false);
@@ -1048,6 +1086,9 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
   // H2D Rsp
   if (rsp_shown_ && t.h2d_rsp_ready) {
     last_progress_ = cycle;
+    if (rsp_shown_ == 2 && rsp_q_[0].opcode == iny::h2d_rsp::WritePull && rsp_q_[1].opcode == iny::h2d_rsp::GO &&
+        rsp_q_[0].cqid == rsp_q_[1].cqid)
+      ++stats.pull_go_pairs;
     for (int lane = 0; lane < rsp_shown_; ++lane) {
       const RspMsg msg = rsp_q_.front();
       rsp_q_.pop_front();
@@ -1286,6 +1327,7 @@ void HostModel::observe(uint64_t cycle, bool in_reset) {
       const bool snoop_data = pull == pulls_.end() && snp != snoops_.end();
       const uint64_t owner = pull != pulls_.end() ? pull->second.line : (snoop_data ? snp->second.line : 0);
       note(cycle, Link::D2hData, snoop_data, rec.uqid, owner, rec.bogus, rec.data, rec.poison);
+      events.back().byte_en = rec.byte_en;
     }
     on_d2h_data(rec.uqid, rec.data, rec.byte_en, rec.bogus, rec.poison, cycle);
     data_return_.push_back(cycle + 1 + rng_.below(knobs.credit_delay_max + 1));

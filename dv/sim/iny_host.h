@@ -30,6 +30,7 @@ struct HostKnobs {
   double go_m = 0.25;             // RdAny and RdOwn answered GO-M, otherwise GO-E
   double clean_drop = 0.5;        // CleanEvict answered GO_WritePull_Drop
   double wrinv_split = 0.5;       // WrInv answered WritePull, then GO-I
+  double go_with_pull = 0.0;      // split WrInv: GO-I or GO-Err queued right behind the WritePull
   double extcmp_first = 0.3;      // ExtCmp ahead of Fast_GO_WritePull
 
   // snoops
@@ -104,6 +105,7 @@ struct LinkEvent {
   bool bogus;
   bool poison;
   uint8_t data[kLineBytes];
+  uint64_t byte_en = 0;           // D2H Data only
 };
 
 struct HostStats {
@@ -115,6 +117,7 @@ struct HostStats {
   uint64_t go_states[8] = {};
   uint64_t snoop_answers[3][8] = {};        // per snoop opcode and D2H Rsp opcode
   uint64_t overtakes = 0;
+  uint64_t pull_go_pairs = 0;               // WritePull on lane 0 and GO of its tracker on lane 1 in one cycle
   uint64_t held_by_rule = 0;                // snoops that waited for an earlier H2D Rsp
   int most_open_writes = 0;                 // write-tracker CQIDs open at once, at most
   uint64_t window_reads = 0, window_read_cycles = 0;    // read CQIDs answered in the window, D2H Req to last H2D
@@ -178,6 +181,9 @@ class HostModel {
   bool release_follow(uint64_t line, uint64_t at);           // the held second answer of one line
   void release_follows(uint64_t at);
   int held_follows() const { return static_cast<int>(follows_.size()); }
+  bool take_held(uint32_t cqid);                       // the held request is answered by the test
+  uint32_t send_pull(uint32_t opcode, uint32_t cqid);  // raw pull whose data the host takes
+  void close_request(uint32_t cqid);                   // the test has given its last answer
   std::vector<LinkEvent> events;
   bool record = false;
 

@@ -8,11 +8,13 @@ namespace {
 void usage() {
   printf(
       "usage: iny_sim --scenario NAME [--seed N] [--host-lat-ns X] [--host-wr-lat-ns X]\n"
-      "               [--snoop-rate F] [--cycles N] [--ports N] [--measure bw]\n"
+      "               [--host-go-with-pull F] [--snoop-rate F] [--cycles N] [--ports N] [--measure bw]\n"
       "               [--timeout-tick N] [--watchdog N] [--verbose N]\n"
       "               [--h2d-fault ACTION:CLASS[:cqid=N][:count=N][:delay=N]] [+verilator+rand+reset+2]\n"
       "  --h2d-fault drops (drop), delays (delay) or duplicates (dup) H2D messages of one class: an H2D Rsp\n"
-      "  opcode, GO-I to GO-Err for one GO state, or Data. count=-1 catches every one. May be repeated.\n");
+      "  opcode, GO-I to GO-Err for one GO state, or Data. count=-1 catches every one. May be repeated.\n"
+      "  --host-go-with-pull queues the GO of a split WrInv right behind its WritePull with chance F, and the\n"
+      "  run then fails unless the two met on H2D Rsp lanes 0 and 1 in one cycle at least 500 * F times.\n");
   list_scenarios(stdout);
 }
 
@@ -41,6 +43,8 @@ int main(int argc, char **argv) {
       options.host_lat_ns = atof(need());
     } else if (!strcmp(arg, "--host-wr-lat-ns")) {
       options.host_wr_lat_ns = atof(need());
+    } else if (!strcmp(arg, "--host-go-with-pull")) {
+      options.host_go_with_pull = atof(need());
     } else if (!strcmp(arg, "--snoop-rate")) {
       options.snoop_rate = atof(need());
     } else if (!strcmp(arg, "--cycles")) {
@@ -81,6 +85,10 @@ int main(int argc, char **argv) {
   }
   if (options.ports < 0 || options.ports > kPorts) {
     fprintf(stderr, "iny_sim: --ports must be 1 to 4\n");
+    return 2;
+  }
+  if (options.host_go_with_pull < 0.0 || options.host_go_with_pull > 1.0) {
+    fprintf(stderr, "iny_sim: --host-go-with-pull is a chance, 0 to 1\n");
     return 2;
   }
   if (options.snoop_rate > 1.0) {

@@ -33,6 +33,8 @@ namespace {
 // Line bits 20 and up stay out of the bank hash, so lines 1 << 20 apart share a bank and a set.
 constexpr uint64_t kSetStride = 1ull << 20;
 
+constexpr double kPullGoPairsAtOne = 500.0;  // same-cycle WritePull and GO pairs needed with --host-go-with-pull 1
+
 uint64_t region(int port, int index) { return (static_cast<uint64_t>(index) * 8 + port + 1) << 24; }
 
 struct Context {
@@ -59,6 +61,7 @@ struct Scenario {
 void host_latency(Context &ctx, Bench &b) {
   b.host.knobs.lat_ns = ctx.options.host_lat_ns;
   b.host.knobs.wr_lat_ns = ctx.options.host_wr_lat_ns;
+  b.host.knobs.go_with_pull = ctx.options.host_go_with_pull;
 }
 
 // Ready stalls on every channel, and with credits set, small D2H buffers that return credits late.
@@ -1059,6 +1062,20 @@ void report_coverage(const Bench &b) {
          static_cast<unsigned long long>(s.overtakes));
 }
 
+// A run that queues the GO of split WrInv answers behind their WritePull must put the two in one cycle often
+// enough to have checked the lane order.
+void report_pull_go_pairs(const Bench &b) {
+  const double chance = b.host.knobs.go_with_pull;
+  if (chance <= 0) return;
+  const uint64_t pairs = b.host.stats.pull_go_pairs;
+  const uint64_t least = static_cast<uint64_t>(kPullGoPairsAtOne * chance);
+  printf("WritePull and GO of one WrInv on H2D Rsp lanes 0 and 1 in one cycle: %llu times, at least %llu needed\n",
+         static_cast<unsigned long long>(pairs), static_cast<unsigned long long>(least));
+  if (pairs < least)
+    errors().fail(b.cycle(), "scenario", "WritePull and GO of one WrInv met in one cycle %llu times, fewer than %llu",
+                  static_cast<unsigned long long>(pairs), static_cast<unsigned long long>(least));
+}
+
 // Each snoop against the bound of its class, failing the test for any over it.
 void check_snoop_bounds(const Bench &b) {
   const std::vector<iny::SnoopRecord> &records = b.host.snoop_records();
@@ -1225,6 +1242,7 @@ int run_scenario(const SimOptions &options, int argc, char **argv) {
              static_cast<unsigned long long>(engine->stats.write_limited));
   report_snoops(b);
   report_coverage(b);
+  report_pull_go_pairs(b);
   b.scoreboard.report(stdout);
 
   const HostStats &h = b.host.stats;
