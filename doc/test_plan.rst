@@ -173,6 +173,28 @@ Write trackers and evictions
      - A write tracker retiring while a read or snoop of its line is in S1
        to S3 (design review R2).
      - Where requests meet
+   * - ``rsp_lane_pairs_1``
+     - The host holds the answer of a WrInv, ItoMWr, DirtyEvict,
+       CleanEvict, CleanEvictNoData, WOWrInv or WOWrInvF and sends two
+       H2D Rsp messages for its CQID on lanes 0 and 1 in one cycle. The
+       pairs are legal ones (WritePull with GO-I or GO-Err, Fast_GO_WritePull
+       and ExtCmp in both orders, ExtCmp with GO_ERR_WritePull) and ones
+       whose second message is illegal after the first, such as a second
+       GO, pull or ExtCmp, a GO ahead of the WritePull, ExtCmp after
+       GO_ERR_WritePull and a drop beside GO_WritePull. The B, the pull data
+       (sent once with the UQID of the pull taken and the byte mask), the
+       error log and the messages the model drops must all follow the two
+       messages taken in lane order. A write left unfinished must stay
+       unanswered until its next legal answer completes it. The test fails
+       when a pair did not transfer in one cycle.
+     - Two-lane channels, Legal answers, Illegal and late messages
+   * - ``strong_write_3``
+     - Partial strong writes whose split WrInv answers have the GO-I or
+       GO-Err queued right behind the WritePull (``--host-go-with-pull``),
+       so that the GO often transfers beside the WritePull on lane 1 and
+       otherwise ahead of the pull data. The run fails when fewer than 500
+       such pairs met in one cycle.
+     - Two-lane channels, Pulls and D2H Data
 
 Write trackers waiting for a CQID
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

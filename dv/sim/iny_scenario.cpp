@@ -13,6 +13,7 @@
 #include "iny_dir_error_illegal.h"
 #include "iny_dir_error_timeout.h"
 #include "iny_dir_events.h"
+#include "iny_dir_lanes.h"
 #include "iny_dir_maint.h"
 #include "iny_dir_maint_link.h"
 #include "iny_dir_order.h"
@@ -823,6 +824,8 @@ const std::vector<Scenario> &scenarios() {
        host(directed::kExactHost), directed(body_write_timeout_bulk)},
       {"illegal_rsp_busy", "illegal H2D Rsp opcodes and GO states for busy read and write trackers", 0, 0.0,
        nullptr, host(directed::kExactHost), directed(body_illegal_rsp_busy)},
+      {"rsp_lane_pairs", "two H2D Rsp messages of one write tracker on lanes 0 and 1 in one cycle", 0, 0.0, nullptr,
+       host(directed::kExactHost), directed(body_rsp_lane_pairs)},
       {"victim_burst", "96 dirty victims while every write CQID is bound to a held request", 0, 0.0, nullptr,
        host(directed::kExactHost), directed(body_victim_burst)},
       {"cancel_unbound_evict", "SnpInv of a victim whose evict holds no CQID yet, dirty and clean", 0, 0.0,
