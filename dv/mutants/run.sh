@@ -74,9 +74,10 @@ ids=("$@")
 
 # BUILD
 # The harness, the model and the Verilator runtime see the design only through Viny_dcoh.h, which a one-line
-# mutant or the selector package does not change. Their objects are compiled once in the shared build and
-# copied into every own build whose Viny_dcoh.h matches, and make skips them because the copies are newer
-# than their sources.
+# mutant does not change. Their objects are compiled once in the shared build and copied into every own build
+# whose Viny_dcoh.h matches, and make skips them because the copies are newer than their sources. The selector
+# package adds a member to the shared build's Viny_dcoh.h, so an own build never matches it and compiles the
+# harness again, at the design's optimization.
 verilate() {
   timeout 1800 verilator --cc --exe --top-module iny_dcoh \
     --x-initial unique --x-assign unique --assert "$verilator_opt" -Wno-fatal \
