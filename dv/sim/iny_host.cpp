@@ -451,15 +451,7 @@ bool HostModel::take_held(uint32_t cqid) {
 }
 
 uint32_t HostModel::send_pull(uint32_t opcode, uint32_t cqid) {
-  Request &r = requests_[cqid];
-  const uint32_t uqid = new_uqid();
-  const bool discard = opcode == iny::h2d_rsp::GO_ERR_WritePull ||
-                       (r.op == iny::d2h_req::CleanEvict && r.taken);
-  pulls_[uqid] = {cqid, r.op, r.line, discard, false, r.gen};
-  auto trip = trips_.find(r.gen);
-  if (trip != trips_.end()) ++trip->second.pulls;
-  info(r.line).pull = uqid;
-  ++stats.pulls;
+  const uint32_t uqid = register_pull(opcode, cqid, false);
   send_raw_rsp(opcode, cqid, iny::go_state::I, uqid);
   return uqid;
 }
@@ -729,7 +721,8 @@ void HostModel::send_raw_data(uint32_t cqid, const uint8_t *data, bool poison) {
   data_q_.push_back(msg);
 }
 
-void HostModel::queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
+// The host expects the data of every pull it registers.
+uint32_t HostModel::register_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
   Request &r = requests_[cqid];
   const uint32_t uqid = new_uqid();
   const bool discard = opcode == iny::h2d_rsp::GO_ERR_WritePull ||
@@ -738,8 +731,12 @@ void HostModel::queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
   auto trip = trips_.find(r.gen);
   if (trip != trips_.end()) ++trip->second.pulls;
   info(r.line).pull = uqid;
-  queue_rsp(opcode, cqid, iny::go_state::I, uqid);
   ++stats.pulls;
+  return uqid;
+}
+
+void HostModel::queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i) {
+  queue_rsp(opcode, cqid, iny::go_state::I, register_pull(opcode, cqid, follow_go_i));
 }
 
 void HostModel::run_event(const Timed &t, uint64_t cycle) {

@@ -312,6 +312,7 @@ class HostModel {
   void abandon(uint32_t cqid, uint32_t uqid);
   void retire_on_drop(uint32_t cqid);
   void release_delayed(uint64_t cycle);
+  uint32_t register_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i);
   void queue_pull(uint32_t opcode, uint32_t cqid, bool follow_go_i);
   void message_done(uint32_t cqid, uint64_t gen, uint64_t cycle);
   void release(uint32_t cqid);
