@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "iny_dir_common.h"
+#include "iny_line_model.h"
 
 using namespace directed;
 
@@ -69,18 +70,11 @@ const PairCase kCases[] = {
     {req::WOWrInvF, kErrPull, kExtCmp},
 };
 
-const char *request_name(uint32_t op) {
-  static const char *names[] = {"RdShared", "RdAny", "RdOwn", "RdOwnNoData", "DirtyEvict", "CleanEvict",
-                                "CleanEvictNoData", "WrInv", "ItoMWr", "WOWrInv", "WOWrInvF", "CLFlush",
-                                "CacheFlushed"};
-  return op < 13 ? names[op] : "illegal";
-}
+const char *request_name(uint32_t op) { return iny::d2h_req_name(op); }
 
 std::string answer_name(const Answer &a) {
-  static const char *names[] = {"GO", "WritePull", "GO_WritePull", "GO_WritePull_Drop", "GO_ERR_WritePull",
-                                "Fast_GO_WritePull", "ExtCmp"};
   if (a.opcode == rsp::GO) return a.go_state == iny::go_state::Err ? "GO-Err" : "GO-I";
-  return a.opcode < 7 ? names[a.opcode] : "illegal";
+  return iny::h2d_rsp_name(a.opcode);
 }
 
 bool is_pull(uint32_t op) {
@@ -89,8 +83,6 @@ bool is_pull(uint32_t op) {
 }
 
 bool is_weak(uint32_t op) { return op == req::WOWrInv || op == req::WOWrInvF; }
-
-bool is_evict(uint32_t op) { return op == req::DirtyEvict || op == req::CleanEvict || op == req::CleanEvictNoData; }
 
 // WRITE TRACKER RULES
 // The legal answers of each request and the illegal-message rules, applied one message at a time in lane order.
@@ -209,13 +201,11 @@ struct Target {
   uint64_t byte_en = ~0ull;
 };
 
-void set_policy(Bench &b, int policy) {
-  if (b.csr.clean_policy == policy) return;
-  b.csr.clean_policy = policy;
-  const uint32_t ctrl = (b.csr.alloc_en ? INY_CTRL_ALLOC_EN_MASK : 0) | (b.csr.rd_shared ? INY_CTRL_RD_SHARED_MASK : 0) |
-                        ((static_cast<uint32_t>(policy) << INY_CTRL_CLEAN_VICTIM_SHIFT) & INY_CTRL_CLEAN_VICTIM_MASK);
-  csr_write(b, INY_REG_CTRL, ctrl);
-  b.scoreboard.set_config(b.csr.sb(), b.cycle());
+bool set_policy(Bench &b, int policy) {
+  if (b.csr.clean_policy == policy) return true;
+  CsrSettings s = b.csr;
+  s.clean_policy = policy;
+  return b.program(s);
 }
 
 // Evicts come from a flush write of a line read in E, or written to M, beforehand.
@@ -223,10 +213,11 @@ bool prepare(Bench &b, Rng &rng, uint32_t request, int round, Target *t) {
   HostModel &h = b.host;
   t->line = fresh(kGroupLanes, round);
   const uint8_t id = static_cast<uint8_t>(round % kAxiIds);
-  set_policy(b, request == req::CleanEvict         ? iny::clean_policy::Evict
-                : request == req::CleanEvictNoData ? iny::clean_policy::EvictNoData
-                                                   : iny::clean_policy::Silent);
-  if (is_evict(request)) {
+  if (!set_policy(b, request == req::CleanEvict         ? iny::clean_policy::Evict
+                     : request == req::CleanEvictNoData ? iny::clean_policy::EvictNoData
+                                                        : iny::clean_policy::Silent))
+    return false;
+  if (iny::is_evict(request)) {
     uint8_t written[kLineBytes];
     const bool dirty = request == req::DirtyEvict;
     if (!own_line(b, rng, t->line, dirty, written)) return false;
@@ -373,7 +364,7 @@ bool pair_round(Bench &b, Frame &f, Rng &rng, int round, const PairCase &c, Tall
   b.run(60);
 
   const Op *op = f.probe.find(true, t.line, ops_from);
-  const uint32_t want_resp = phase.error && !is_evict(c.request) ? iny::axi_resp::SLVERR : iny::axi_resp::OKAY;
+  const uint32_t want_resp = phase.error && !iny::is_evict(c.request) ? iny::axi_resp::SLVERR : iny::axi_resp::OKAY;
   if (op->resp != want_resp)
     FAIL(b, "%s: the write of line 0x%llx answered %s, expected %s", name.c_str(), ull(t.line),
          op->resp == iny::axi_resp::OKAY ? "OKAY" : "SLVERR", want_resp == iny::axi_resp::OKAY ? "OKAY" : "SLVERR");
@@ -430,7 +421,7 @@ bool body_rsp_lane_pairs(Bench &b, Rng &rng) {
   const int planned = static_cast<int>(sizeof kCases / sizeof kCases[0]);
   if (tally.met != planned)
     FAIL(b, "%d of %d planned pairs met in one cycle on lanes 0 and 1", tally.met, planned);
-  set_policy(b, iny::clean_policy::Silent);
   h.knobs.rsp_two_lanes = 0.8;
+  if (!set_policy(b, iny::clean_policy::Silent)) return false;
   return wrap_up(b, f);
 }
