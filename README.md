@@ -115,7 +115,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 36 of 36 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
-| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 49.9 minutes, 5,739 CPU-seconds (lint, test and elab 3,687, proofs beside them 606, mutant rows beside them 1,438), 442 passed, 0 failed, on commit 60ad35d, whose RTL and tests are those of this release, with the rest of the machine idle | 60 minutes, PASS |
+| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 49.9 minutes, 5,739 CPU-seconds (lint, test and elab 3,687, proofs beside them 606, mutant rows beside them 1,438), 442 passed, 0 failed, on commit 60ad35d, whose RTL is that of this release (the tests of the release differ only in how `rsp_lane_pairs_1` writes CTRL), with the rest of the machine idle | 60 minutes, PASS |
 | CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 24.9 minutes, 7,589 CPU-seconds (lint, test and elab 5,060, coverage 10, proofs beside them 887, mutant rows beside them 1,630), 389 passed, 0 failed, on commit ad85dad with one layout on three of the cores | 30 minutes, PASS |
 
 ## Known issues
