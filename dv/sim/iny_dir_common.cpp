@@ -464,6 +464,15 @@ Bytes write_value(const Bytes &before, const AxiBurst &burst) {
   return v;
 }
 
+bool is_pull(uint32_t h2d_rsp_opcode) {
+  return h2d_rsp_opcode == iny::h2d_rsp::WritePull || h2d_rsp_opcode == iny::h2d_rsp::GO_WritePull ||
+         h2d_rsp_opcode == iny::h2d_rsp::GO_ERR_WritePull || h2d_rsp_opcode == iny::h2d_rsp::Fast_GO_WritePull;
+}
+
+bool is_weak(uint32_t d2h_req_opcode) {
+  return d2h_req_opcode == iny::d2h_req::WOWrInv || d2h_req_opcode == iny::d2h_req::WOWrInvF;
+}
+
 bool same_bytes(const uint8_t *seen, const Bytes &want, uint64_t mask) {
   for (int i = 0; i < kLineBytes; ++i)
     if ((mask >> i & 1) && seen[i] != want[i]) return false;

@@ -148,6 +148,10 @@ bool until_accepts_stop(Bench &b, uint64_t quiet, uint64_t limit);
 void run_to(Bench &b, uint64_t at);
 uint64_t until(Bench &b, uint64_t deadline);
 
+// MESSAGE CLASSES
+bool is_pull(uint32_t h2d_rsp_opcode);
+bool is_weak(uint32_t d2h_req_opcode);
+
 // LINE VALUES
 using Bytes = std::array<uint8_t, kLineBytes>;
 

@@ -77,13 +77,6 @@ std::string answer_name(const Answer &a) {
   return iny::h2d_rsp_name(a.opcode);
 }
 
-bool is_pull(uint32_t op) {
-  return op == rsp::WritePull || op == rsp::GO_WritePull || op == rsp::GO_ERR_WritePull ||
-         op == rsp::Fast_GO_WritePull;
-}
-
-bool is_weak(uint32_t op) { return op == req::WOWrInv || op == req::WOWrInvF; }
-
 // WRITE TRACKER RULES
 // The legal answers of each request and the illegal-message rules, applied one message at a time in lane order.
 struct Phase {

@@ -22,17 +22,10 @@ constexpr uint64_t kGroupCap = 0x200;
 constexpr uint64_t kGroupTraffic = 0x210;
 constexpr uint64_t kHeldBeforeDown = 300;  // cycles from the last pull to link_up falling
 
-bool is_pull(uint32_t op) {
-  return op == iny::h2d_rsp::WritePull || op == iny::h2d_rsp::GO_WritePull || op == iny::h2d_rsp::GO_ERR_WritePull ||
-         op == iny::h2d_rsp::Fast_GO_WritePull;
-}
-
 bool is_write(uint32_t op) {
   return op == iny::d2h_req::WrInv || op == iny::d2h_req::ItoMWr || op == iny::d2h_req::WOWrInv ||
          op == iny::d2h_req::WOWrInvF;
 }
-
-bool is_weak(uint32_t op) { return op == iny::d2h_req::WOWrInv || op == iny::d2h_req::WOWrInvF; }
 
 int pull_messages(const HostModel &h, size_t from, bool bogus_only = false) {
   int n = 0;
