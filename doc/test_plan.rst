@@ -188,6 +188,25 @@ Write trackers and evictions
        unanswered until its next legal answer completes it. The test fails
        when a pair did not transfer in one cycle.
      - Two-lane channels, Legal answers, Illegal and late messages
+   * - ``rsp_lane_late_pull_1``
+     - 33 rounds, one write request at a time on a new line. Each sends
+       the last answer of its CQID on H2D Rsp lane 0 and, in the same
+       cycle, a pull on lane 1 with a UQID that names no pull. Lane 0 is
+       GO_WritePull or GO_ERR_WritePull on ItoMWr, DirtyEvict and WrInv,
+       GO_WritePull or GO_WritePull_Drop on CleanEvict, GO-I or GO-Err on
+       WrInv after a WritePull whose data has left, and GO_ERR_WritePull or
+       Fast_GO_WritePull on WOWrInv and WOWrInvF, some after an earlier
+       ExtCmp. Lane 1 is WritePull, GO_WritePull, GO_ERR_WritePull or
+       Fast_GO_WritePull. The B and its response, the pull data of the
+       pull taken (once, with its UQID, byte mask, data and Bogus 0), the
+       error log and the messages the model drops follow the rules in lane
+       order, as in ``rsp_lane_pairs_1``, and no D2H Data carries the UQID
+       of a dropped pull. Where lane 0 retires a tracker that owes no data,
+       the lane 1 pull may be logged with the line or with address 0. The
+       test fails when a pair did not transfer in one cycle, a tracker did
+       not finish, or fewer than nine pairs met.
+     - Two-lane channels, Legal answers, Pulls and D2H Data, Illegal and
+       late messages
    * - ``strong_write_3``
      - Partial strong writes whose split WrInv answers have the GO-I or
        GO-Err queued right behind the WritePull (``--host-go-with-pull``),

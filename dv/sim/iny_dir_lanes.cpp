@@ -2,6 +2,7 @@
 
 #include <cstring>
 #include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -40,6 +41,7 @@ constexpr Answer kExtCmp{rsp::ExtCmp, 0};
 struct PairCase {
   uint32_t request;
   Answer lane0, lane1;
+  std::optional<Answer> earlier;  // alone, in a cycle before the pair
 };
 
 const PairCase kCases[] = {
@@ -70,6 +72,44 @@ const PairCase kCases[] = {
     {req::WOWrInvF, kErrPull, kExtCmp},
 };
 
+// Lane 0 carries the last answer and lane 1 a pull that the rules drop. The kinds take turns.
+const PairCase kLatePulls[] = {
+    {req::ItoMWr, kGoWritePull, kGoWritePull},
+    {req::DirtyEvict, kGoWritePull, kErrPull},
+    {req::CleanEvict, kGoWritePull, kGoWritePull},
+    {req::WrInv, kGoWritePull, kWritePull},
+    {req::WOWrInv, kErrPull, kFastGo},
+    {req::WOWrInvF, kFastGo, kGoWritePull, kExtCmp},
+    {req::ItoMWr, kGoWritePull, kErrPull},
+    {req::DirtyEvict, kErrPull, kGoWritePull},
+    {req::CleanEvict, kDrop, kGoWritePull},
+    {req::WrInv, kGoI, kWritePull, kWritePull},
+    {req::WOWrInv, kFastGo, kErrPull, kExtCmp},
+    {req::WOWrInvF, kErrPull, kWritePull},
+    {req::ItoMWr, kErrPull, kGoWritePull},
+    {req::DirtyEvict, kGoWritePull, kGoWritePull},
+    {req::CleanEvict, kGoWritePull, kGoWritePull},
+    {req::WrInv, kErrPull, kGoWritePull},
+    {req::WOWrInv, kErrPull, kWritePull, kExtCmp},
+    {req::WOWrInvF, kFastGo, kFastGo, kExtCmp},
+    {req::ItoMWr, kErrPull, kErrPull},
+    {req::DirtyEvict, kErrPull, kErrPull},
+    {req::CleanEvict, kDrop, kGoWritePull},
+    {req::WrInv, kGoErr, kGoWritePull, kWritePull},
+    {req::WOWrInv, kFastGo, kWritePull, kExtCmp},
+    {req::WOWrInvF, kErrPull, kErrPull},
+    {req::ItoMWr, kGoWritePull, kFastGo},
+    {req::DirtyEvict, kGoWritePull, kWritePull},
+    {req::CleanEvict, kGoWritePull, kErrPull},
+    {req::WrInv, kGoWritePull, kErrPull},
+    {req::ItoMWr, kErrPull, kWritePull},
+    {req::DirtyEvict, kErrPull, kFastGo},
+    {req::CleanEvict, kDrop, kWritePull},
+    {req::CleanEvict, kGoWritePull, kFastGo},
+    {req::WrInv, kGoWritePull, kFastGo},
+};
+constexpr int kLatePullsNeeded = 9;
+
 const char *request_name(uint32_t op) { return iny::d2h_req_name(op); }
 
 std::string answer_name(const Answer &a) {
@@ -86,6 +126,7 @@ struct Phase {
   bool ext_cmp = false;
   bool error = false;
   bool done = false;     // the line operation has passed its completion point
+  bool paid = false;     // the pull data has left
   bool unbound = false;  // retired with no data owed, so the CQID names no tracker
   int illegal = 0;
 };
@@ -167,7 +208,7 @@ Verdict judge(Phase &p, const Answer &m) {
       break;
   }
   p.done = is_weak(p.request) ? p.go && (p.ext_cmp || p.error) : p.go;
-  p.unbound = p.done && !p.pull;
+  p.unbound = p.done && (!p.pull || p.paid);
   return v;
 }
 
@@ -242,18 +283,23 @@ std::vector<const LinkEvent *> rsps_of(const HostModel &h, size_t from, uint32_t
 
 uint64_t arrival(uint64_t cycle, int lane) { return cycle * 4 + static_cast<uint64_t>(lane); }
 
+uint32_t stray_uqid(int serial) { return kStrayUqid + static_cast<uint32_t>(serial); }
+
+bool is_stray(const Answer &m, const Verdict &v) { return is_pull(m.opcode) && !(v.legal && v.pull); }
+
 // A pull the tracker takes is registered at the host, which then expects its data. Any other pull carries a stray
 // UQID, whose data the host would reject.
 uint32_t send(HostModel &h, uint32_t cqid, const Answer &m, const Verdict &v, int serial) {
   if (v.legal && v.pull) return h.send_pull(m.opcode, cqid);
-  h.send_raw_rsp(m.opcode, cqid, m.go_state, is_pull(m.opcode) ? kStrayUqid + static_cast<uint32_t>(serial) : 0);
+  h.send_raw_rsp(m.opcode, cqid, m.go_state, is_stray(m, v) ? stray_uqid(serial) : 0);
   return 0;
 }
 
 bool pair_round(Bench &b, Frame &f, Rng &rng, int round, const PairCase &c, Tally *tally) {
   HostModel &h = b.host;
-  const std::string name = std::string(request_name(c.request)) + " " + answer_name(c.lane0) + " + " +
-                           answer_name(c.lane1) + ", round " + std::to_string(round);
+  const std::string name = std::string(request_name(c.request)) + " " +
+                           (c.earlier ? answer_name(*c.earlier) + ", then " : std::string()) +
+                           answer_name(c.lane0) + " + " + answer_name(c.lane1) + ", round " + std::to_string(round);
   Target t;
   if (!prepare(b, rng, c.request, round, &t)) return false;
   clear_log(b, f.log);
@@ -279,10 +325,39 @@ bool pair_round(Bench &b, Frame &f, Rng &rng, int round, const PairCase &c, Tall
   b.run(40);
   const uint64_t anomalies = b.scoreboard.counters().host_anomalies;
 
-  // the pair, queued together so that it leaves on both lanes in one cycle
   Phase phase;
   phase.request = c.request;
   uint32_t pull_uqid = 0;
+  std::vector<uint32_t> strays;
+
+  // an earlier answer, and the data of its pull
+  if (c.earlier) {
+    const Verdict v = judge(phase, *c.earlier);
+    if (!v.legal) {
+      FAIL(b, "%s: the earlier answer is not legal", name.c_str());
+      return false;
+    }
+    const size_t earlier_from = h.events.size();
+    pull_uqid = send(h, cqid, *c.earlier, v, round * 2);
+    if (!b.run_until([&] { return !rsps_of(h, earlier_from, cqid).empty(); }, kMeetLimit, "the earlier answer"))
+      return false;
+    if (v.log >= 0) f.log.event(v.log, arrival(rsps_of(h, earlier_from, cqid)[0]->cycle, 0), cqid, false, t.line,
+                                iny::err_source::WriteTrackers);
+    if (v.pull) {
+      if (!b.run_until([&] { return count_events(h, from, Link::D2hData, t.line, 0) >= 1; }, kAnswerLimit,
+                       "the data of the earlier pull"))
+        return false;
+      phase.paid = true;
+    }
+    b.run(40);
+    const Op *op = f.probe.find(true, t.line, ops_from);
+    if (op && op->answered) {
+      FAIL(b, "%s: the write of line 0x%llx was answered before its last answer", name.c_str(), ull(t.line));
+      return false;
+    }
+  }
+
+  // the pair, queued together so that it leaves on both lanes in one cycle
   const Answer pair[2] = {c.lane0, c.lane1};
   Verdict verdicts[2];
   const size_t pair_from = h.events.size();
@@ -290,6 +365,7 @@ bool pair_round(Bench &b, Frame &f, Rng &rng, int round, const PairCase &c, Tall
     verdicts[lane] = judge(phase, pair[lane]);
     const uint32_t uqid = send(h, cqid, pair[lane], verdicts[lane], round * 2 + lane);
     if (uqid && !pull_uqid) pull_uqid = uqid;
+    if (is_stray(pair[lane], verdicts[lane])) strays.push_back(stray_uqid(round * 2 + lane));
   }
   ++tally->planned;
   if (!b.run_until([&] { return rsps_of(h, pair_from, cqid).size() >= 2; }, kMeetLimit, "the two H2D Rsp messages"))
@@ -381,7 +457,37 @@ bool pair_round(Bench &b, Frame &f, Rng &rng, int round, const PairCase &c, Tall
     FAIL(b, "%s: the reference model dropped %llu messages, the rules %d", name.c_str(), ull(dropped),
          phase.illegal);
   expect_log(b, g_test, f.log, name.c_str());
-  return settle(b, 20000, "the end of the round");
+  if (!settle(b, 20000, "the end of the round")) return false;
+
+  // nothing answers a dropped pull
+  for (size_t i = from; i < h.events.size(); ++i) {
+    const LinkEvent &e = h.events[i];
+    if (e.channel != Link::D2hData) continue;
+    for (uint32_t stray : strays)
+      if (e.id == stray) FAIL(b, "%s: D2H Data in cycle %llu carries UQID %u of a dropped pull", name.c_str(),
+                              ull(e.cycle), stray);
+  }
+  return true;
+}
+
+void report(const char *test, const Tally &tally, const std::map<uint32_t, int> &met_per_request) {
+  std::string per_request;
+  for (const auto &entry : met_per_request)
+    per_request += std::string(per_request.empty() ? "" : ", ") + request_name(entry.first) + " " +
+                   std::to_string(entry.second);
+  printf("%s: %d pairs planned, %d met in one cycle on lanes 0 and 1 (%s); %d of %d messages behind a retiring "
+         "answer logged with the line\n",
+         test, tally.planned, tally.met, per_request.c_str(), tally.either_line, tally.either);
+}
+
+// A late pull case has a lane 0 message that completes the tracker's answers and a lane 1 pull that the rules
+// drop after it.
+bool late_pull_case(const PairCase &c) {
+  Phase p;
+  p.request = c.request;
+  if (c.earlier && !judge(p, *c.earlier).legal) return false;
+  if (!judge(p, c.lane0).legal || !p.done) return false;
+  return is_pull(c.lane1.opcode) && !judge(p, c.lane1).legal;
 }
 
 }  // namespace
@@ -404,16 +510,44 @@ bool body_rsp_lane_pairs(Bench &b, Rng &rng) {
     if (!pair_round(b, f, rng, round++, c, &tally)) break;
     met_per_request[c.request] += tally.met - before;
   }
-  std::string per_request;
-  for (const auto &entry : met_per_request)
-    per_request += std::string(per_request.empty() ? "" : ", ") + request_name(entry.first) + " " +
-                   std::to_string(entry.second);
-  printf("%s: %d pairs planned, %d met in one cycle on lanes 0 and 1 (%s); %d of %d messages behind a retiring "
-         "answer logged with the line\n",
-         g_test, tally.planned, tally.met, per_request.c_str(), tally.either_line, tally.either);
+  report(g_test, tally, met_per_request);
   const int planned = static_cast<int>(sizeof kCases / sizeof kCases[0]);
   if (tally.met != planned)
     FAIL(b, "%d of %d planned pairs met in one cycle on lanes 0 and 1", tally.met, planned);
+  h.knobs.rsp_two_lanes = 0.8;
+  if (!set_policy(b, iny::clean_policy::Silent)) return false;
+  return wrap_up(b, f);
+}
+
+// A LAST ANSWER ON LANE 0 AND A LATE PULL ON LANE 1
+// Each round sends the last answer of one write request on H2D Rsp lane 0 and, in the same cycle, a pull for its
+// CQID on lane 1 with a UQID that names no pull. The pull must be dropped and logged, and the tracker must finish
+// on lane 0 alone, sending only the data of the pull it took.
+bool body_rsp_lane_late_pull(Bench &b, Rng &rng) {
+  Frame f;
+  begin(b, f, "rsp_lane_late_pull", kQuietEnd);
+  HostModel &h = b.host;
+  h.knobs.rsp_two_lanes = 1.0;
+  h.knobs.h2d_rsp_stall = 0.0;
+  Tally tally;
+  std::map<uint32_t, int> met_per_request;
+  int round = 0;
+  for (const PairCase &c : kLatePulls) {
+    if (!late_pull_case(c)) {
+      FAIL(b, "round %d: %s %s + %s is not a last answer followed by a dropped pull", round,
+           request_name(c.request), answer_name(c.lane0).c_str(), answer_name(c.lane1).c_str());
+      return false;
+    }
+    const int before = tally.met;
+    if (!pair_round(b, f, rng, round++, c, &tally)) break;
+    met_per_request[c.request] += tally.met - before;
+  }
+  report(g_test, tally, met_per_request);
+  const int planned = static_cast<int>(sizeof kLatePulls / sizeof kLatePulls[0]);
+  if (tally.met != planned)
+    FAIL(b, "%d of %d planned pairs met in one cycle on lanes 0 and 1", tally.met, planned);
+  if (tally.met < kLatePullsNeeded)
+    FAIL(b, "%d last answers met a late pull in one cycle, at least %d needed", tally.met, kLatePullsNeeded);
   h.knobs.rsp_two_lanes = 0.8;
   if (!set_policy(b, iny::clean_policy::Silent)) return false;
   return wrap_up(b, f);

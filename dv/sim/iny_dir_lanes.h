@@ -4,5 +4,6 @@
 #include "iny_bench.h"
 
 bool body_rsp_lane_pairs(Bench &b, Rng &rng);
+bool body_rsp_lane_late_pull(Bench &b, Rng &rng);
 
 #endif

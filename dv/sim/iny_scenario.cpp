@@ -826,6 +826,8 @@ const std::vector<Scenario> &scenarios() {
        nullptr, host(directed::kExactHost), directed(body_illegal_rsp_busy)},
       {"rsp_lane_pairs", "two H2D Rsp messages of one write tracker on lanes 0 and 1 in one cycle", 0, 0.0, nullptr,
        host(directed::kExactHost), directed(body_rsp_lane_pairs)},
+      {"rsp_lane_late_pull", "the last answer of a write tracker on H2D Rsp lane 0 and a dropped pull on lane 1", 0,
+       0.0, nullptr, host(directed::kExactHost), directed(body_rsp_lane_late_pull)},
       {"victim_burst", "96 dirty victims while every write CQID is bound to a held request", 0, 0.0, nullptr,
        host(directed::kExactHost), directed(body_victim_burst)},
       {"cancel_unbound_evict", "SnpInv of a victim whose evict holds no CQID yet, dirty and clean", 0, 0.0,
