@@ -103,22 +103,43 @@ module iny_prop_wb
   assign data_fire = wr_data_valid && wr_data_ready;
 
   // OPEN WRITE CQIDS
-  cqid_vec_t   open;
-  cqid_vec_t   pulled;
-  cqid_vec_t   ext;
-  d2h_req_op_e open_op[NumWrCqid];
-  host_step_t  step   [        2];
+  // A message is taken when it is a legal answer of an open CQID. Lane 1 finds its CQID as lane 0 left
+  // it, so after the last answer on lane 0 the CQID is closed and a message on lane 1 changes nothing.
+  cqid_vec_t         open;
+  cqid_vec_t         pulled;
+  cqid_vec_t         ext;
+  d2h_req_op_e       open_op     [NumWrCqid];
+  logic        [1:0] lane_open;
+  logic        [1:0] lane_pulled;
+  logic        [1:0] lane_ext;
+  host_step_t        step        [        2];
+  logic        [1:0] take;
+  logic        [1:0] take_pull;
 
   always_comb begin
-    step[0] = host_step(open_op[rsp_cqid[0]], pulled[rsp_cqid[0]], ext[rsp_cqid[0]], rsp_opcode[0],
+    lane_open[0] = open[rsp_cqid[0]];
+    lane_pulled[0] = pulled[rsp_cqid[0]];
+    lane_ext[0] = ext[rsp_cqid[0]];
+
+    step[0] = host_step(open_op[rsp_cqid[0]], lane_pulled[0], lane_ext[0], rsp_opcode[0],
                         rsp_go_state[0]);
-    if (rsp_valid[0] && (rsp_cqid[0] == rsp_cqid[1])) begin
-      step[1] = host_step(open_op[rsp_cqid[1]], step[0].pulled, step[0].ext, rsp_opcode[1],
-                          rsp_go_state[1]);
+    take[0] = rsp_valid[0] && lane_open[0] && step[0].legal;
+
+    if (take[0] && (rsp_cqid[0] == rsp_cqid[1])) begin
+      lane_open[1]   = !step[0].last;
+      lane_pulled[1] = step[0].pulled;
+      lane_ext[1]    = step[0].ext;
     end else begin
-      step[1] = host_step(open_op[rsp_cqid[1]], pulled[rsp_cqid[1]], ext[rsp_cqid[1]],
-                          rsp_opcode[1], rsp_go_state[1]);
+      lane_open[1]   = open[rsp_cqid[1]];
+      lane_pulled[1] = pulled[rsp_cqid[1]];
+      lane_ext[1]    = ext[rsp_cqid[1]];
     end
+
+    step[1] = host_step(open_op[rsp_cqid[1]], lane_pulled[1], lane_ext[1], rsp_opcode[1],
+                        rsp_go_state[1]);
+    take[1] = rsp_valid[1] && lane_open[1] && step[1].legal;
+
+    for (int lane = 0; lane < 2; lane++) take_pull[lane] = take[lane] && step[lane].pull;
   end
 
   always_ff @(posedge clk) begin
@@ -128,7 +149,7 @@ module iny_prop_wb
       ext    <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal) begin
+        if (take[lane]) begin
           pulled[rsp_cqid[lane]] <= step[lane].pulled;
           ext[rsp_cqid[lane]]    <= step[lane].ext;
           if (step[lane].last) open[rsp_cqid[lane]] <= 1'b0;
@@ -216,9 +237,7 @@ module iny_prop_wb
       retired <= retired_taken;
       owed    <= owed & ~(data_fire ? owed_match : '0) & ~move;
       for (int lane = 0; lane < 2; lane++) begin
-        if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
-          owed[rsp_idx[lane]] <= 1'b1;
-        end
+        if (take_pull[lane]) owed[rsp_idx[lane]] <= 1'b1;
       end
     end
   end
@@ -233,9 +252,7 @@ module iny_prop_wb
       end
     end
     for (int lane = 0; lane < 2; lane++) begin
-      if (rsp_valid[lane] && open[rsp_cqid[lane]] && step[lane].legal && step[lane].pull) begin
-        owed_uqid[rsp_idx[lane]] <= rsp_uqid[lane];
-      end
+      if (take_pull[lane]) owed_uqid[rsp_idx[lane]] <= rsp_uqid[lane];
     end
   end
 
