@@ -124,6 +124,39 @@ module iny_cover_chk
   logic       [          1:0] go_err_pull_after_ext_cmp;
   logic                       data_before_go;
 
+  // ORDER WITHIN ONE CYCLE
+  // Each message is judged on its CQID as the messages ahead of it left it: lane 1 after lane 0, and H2D Data
+  // after both lanes. The shadow registers only hold the state of earlier cycles.
+  logic       [          1:0] read_go;
+  logic                       lane_pair;
+  logic       [          1:0] go_wait_met;
+  logic       [          1:0] pull_met;
+  logic       [          1:0] fast_go_met;
+  logic       [          1:0] ext_cmp_met;
+  logic                       data_go_wait_met;
+
+  assign lane_pair = rsp_take[0] && rsp_take[1] && (rsp_cqid[0] == rsp_cqid[1]);
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      read_go[lane] = rsp_take[lane] && rsp_cqid[lane] < CqidW'(NumRdCqid) && rsp_opcode[lane] == H2D_GO;
+      go_wait_met[lane] = read_go_wait[RdCqidW'(rsp_cqid[lane])];
+      pull_met[lane] = write_pull_seen[WrTrkW'(rsp_cqid[lane])];
+      fast_go_met[lane] = fast_go_seen[WrTrkW'(rsp_cqid[lane])];
+      ext_cmp_met[lane] = ext_cmp_seen[WrTrkW'(rsp_cqid[lane])];
+    end
+    if (lane_pair) begin
+      if (read_go[0]) go_wait_met[1] = 1'b0;
+      if (rsp_opcode[0] == H2D_WRITE_PULL) pull_met[1] = 1'b1;
+      if (rsp_opcode[0] == H2D_FAST_GO_WRITE_PULL) fast_go_met[1] = 1'b1;
+      if (rsp_opcode[0] == H2D_EXT_CMP) ext_cmp_met[1] = 1'b1;
+    end
+    data_go_wait_met = read_go_wait[RdCqidW'(h2d_data_cqid)];
+    for (int lane = 0; lane < 2; lane++) begin
+      if (read_go[lane] && (rsp_cqid[lane] == h2d_data_cqid)) data_go_wait_met = 1'b0;
+    end
+  end
+
   always_comb begin
     go_before_data = '0;
     go_after_pull = '0;
@@ -131,20 +164,18 @@ module iny_cover_chk
     fast_go_after_ext_cmp = '0;
     go_err_pull_after_ext_cmp = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      if (rsp_take[lane] && rsp_cqid[lane] < CqidW'(NumRdCqid) && rsp_opcode[lane] == H2D_GO) begin
-        go_before_data[lane] = read_go_wait[RdCqidW'(rsp_cqid[lane])] && read_data_wait[RdCqidW'(rsp_cqid[lane])];
+      if (read_go[lane]) begin
+        go_before_data[lane] = go_wait_met[lane] && read_data_wait[RdCqidW'(rsp_cqid[lane])];
       end
       if (rsp_take[lane] && is_write_cqid(rsp_cqid[lane])) begin
-        go_after_pull[lane] = rsp_opcode[lane] == H2D_GO && write_pull_seen[WrTrkW'(rsp_cqid[lane])];
-        ext_cmp_after_fast_go[lane] = rsp_opcode[lane] == H2D_EXT_CMP && fast_go_seen[WrTrkW'(rsp_cqid[lane])];
-        fast_go_after_ext_cmp[lane] = rsp_opcode[lane] == H2D_FAST_GO_WRITE_PULL
-            && ext_cmp_seen[WrTrkW'(rsp_cqid[lane])];
-        go_err_pull_after_ext_cmp[lane] = rsp_opcode[lane] == H2D_GO_ERR_WRITE_PULL
-            && ext_cmp_seen[WrTrkW'(rsp_cqid[lane])];
+        go_after_pull[lane] = rsp_opcode[lane] == H2D_GO && pull_met[lane];
+        ext_cmp_after_fast_go[lane] = rsp_opcode[lane] == H2D_EXT_CMP && fast_go_met[lane];
+        fast_go_after_ext_cmp[lane] = rsp_opcode[lane] == H2D_FAST_GO_WRITE_PULL && ext_cmp_met[lane];
+        go_err_pull_after_ext_cmp[lane] = rsp_opcode[lane] == H2D_GO_ERR_WRITE_PULL && ext_cmp_met[lane];
       end
     end
     data_before_go = data_take && h2d_data_cqid < CqidW'(NumRdCqid)
-        && read_go_wait[RdCqidW'(h2d_data_cqid)] && read_data_wait[RdCqidW'(h2d_data_cqid)];
+        && data_go_wait_met && read_data_wait[RdCqidW'(h2d_data_cqid)];
   end
 
   always_ff @(posedge clk) begin
@@ -207,15 +238,9 @@ module iny_cover_chk
   assign read_in_flight = (read_go_wait | read_data_wait) != '0;
 
   // GO STATES ON READS
-  logic [1:0] read_go;
   go_state_e read_state[2];
 
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      read_go[lane] = rsp_take[lane] && rsp_cqid[lane] < CqidW'(NumRdCqid) && rsp_opcode[lane] == H2D_GO;
-      read_state[lane] = rsp_go_state[lane];
-    end
-  end
+  assign read_state = rsp_go_state;
 
   cp_read_go_i :
   cover property (@(posedge clk) disable iff (!rst_n)
