@@ -115,7 +115,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Proofs | `make formal` | 11 tasks pass (two unbounded, four bounded at 16 to 24 cycles, covers) | |
 | Deliberate test bugs | `make mutants` | 36 of 36 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
-| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 49.9 minutes, 5,739 CPU-seconds (lint, test and elab 3,687, proofs beside them 606, mutant rows beside them 1,438), 442 passed, 0 failed, on commit 60ad35d, whose RTL is that of this release (the tests of the release differ only in how `rsp_lane_pairs_1` writes CTRL), with the rest of the machine idle | 60 minutes, PASS |
+| CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 44.0 minutes, 5,202 CPU-seconds (lint, test and elab 3,375, proofs beside them 496, mutant rows beside them 1,324), 443 passed, 0 failed, on commit 7d4731c, whose RTL and tests are those of this release (the release differs in how the cover checker orders the H2D messages of one cycle), with harness builds and tests of other work on the other six cores | 60 minutes, PASS |
 | CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 24.9 minutes, 7,589 CPU-seconds (lint, test and elab 5,060, coverage 10, proofs beside them 887, mutant rows beside them 1,630), 389 passed, 0 failed, on commit ad85dad with one layout on three of the cores | 30 minutes, PASS |
 
 ## Known issues
@@ -133,7 +133,8 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | `make gls`, `make xreset` | Both ran on the netlist of commit 6401910 and have not run on the RTL of this release or the two before. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. Write trackers that time out on one tick pass their TIMEOUT events to the log one per cycle, so the last of a large tick reaches it 60 to 90 cycles after the tick, and an event of another source whose cause came more than 32 cycles after the tick can be recorded ahead of it (design review N3). No test shows it. |
 | Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). `rd_timeout_bank_1`, `rd_timeout_banks_1` and `rd_timeout_fills_1` and `_2` check both. The block answers one timeout every 3 to 4 cycles in each bank, so the last SLVERR of a full bank comes about 630 cycles inside its bound. The ports do not show when a timeout install is due, so the harness allows the wider window from 7 tick periods after the address handshake of a read or ownership write that ends with SLVERR until that SLVERR, and while such an operation is open. A snoop placed just after the window catches an install only when it is more than a few cycles late and not the one S0 offers as the snoop arrives. |
-| Two answers of one write tracker in one cycle | The specification does not say whether a message on H2D Rsp lane 1 still finds a write tracker bound when the message on lane 0 of the same cycle was its last answer and it owes no data (GO-I on CleanEvictNoData, GO_WritePull_Drop on CleanEvict), and so whether that message is logged with its line by the write trackers or with address 0 by the H2D input. Nor does it say which of two write-tracker events of one cycle `ERR_FIRST` records. `rsp_lane_pairs_1` accepts either address in the first case (the block logs the line) and expects lane order in the second. |
+| Two answers of one write tracker in one cycle | The specification does not say whether a message on H2D Rsp lane 1 still finds a write tracker bound when the message on lane 0 of the same cycle was its last answer and it owes no data (GO-I on CleanEvictNoData, GO_WritePull_Drop on CleanEvict), and so whether that message is logged with its line by the write trackers or with address 0 by the H2D input. Nor does it say which of two write-tracker events of one cycle `ERR_FIRST` records. `rsp_lane_pairs_1` and `rsp_lane_late_pull_1` accept either address in the first case (the block logs the line) and expect lane order in the second. |
+| Two answers of one read or CLFlush tracker in one cycle | No test sends two H2D Rsp messages for the CQID of a read or CLFlush tracker on lanes 0 and 1 in one cycle, such as a second GO behind the GO. Their checkers take the messages after the H2D input has dropped the illegal ones, so `a_go_lanes_differ` and `a_go_to_busy` of the read trackers would fail on a second GO that reached a bank. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
 | Illegal Drop with timeouts off | A tracker given an illegal GO_WritePull_Drop is left as it was. With TIMEOUT_TICK 0 it then waits for a legal answer, a link-down or a reset, and so do operations of its line and an ordered write behind it (design review F15). |
 | Held write entries | Each bank keeps one write tracker for its victims, so at most 76 trackers serve writes while the victim registers are full, and every parked victim wakes on a refill while only one takes it. `weak_recall` follows a change of WEAK_WRITE_CAP, so rewriting the same value recalls nothing. |
@@ -155,8 +156,8 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | `iny_ord` hit count | The per-slot decode and sum was proved equivalent to the old accumulation only in part (eqy and Yosys `equiv_simple` stopped at their time limits after every rewritten bit was shown equal), and otherwise by the test suite. |
 | Remaining wide reads and fanout | `slot_next` in `iny_axi_in_rd` is still a 128-to-1 flop read, `iny_wb_lines` reads the tracker lines 80-to-1 five times, the replay buffer reads about 120 bits 16-to-1, and the reorder-buffer slot registers drive 16 macro address pins. `make synth` reports each by name. |
 | Plain harness in CI | CI runs the top-level tests only on the coverage-instrumented harness (`TEST_COVERAGE=1`, 900-second limit per test). The plain `-Os` harness that `make test` builds alone is not run in CI. A test killed by the scoreboard runs to its end, so mutant rows killed that way take their whole run. |
-| CI time on two cores | The two-core run took 49.9 minutes with the rest of the machine idle, 10 minutes inside the limit. The CPU-seconds of the same suite grow by up to 40% with layouts running on the other cores of the machine, so a slower or loaded two-core machine can exceed 60 minutes. The instrumented harness build and the top-level tests are its largest parts. The 8-core figure is from commit ad85dad and was not measured again. |
+| CI time on two cores | The two-core run took 44.0 minutes with harness builds and tests on the other cores of the machine, 16 minutes inside the limit. A slower two-core machine can exceed 60 minutes. The instrumented harness build and the top-level tests are its largest parts. |
 | Coverage figures | Verilator counts every `always_comb` block at each evaluation, so the line figure overstates, and the branch figure is the one to watch. The bound checkers are instrumented too, which slows the coverage runs. The cover checker reaches into units by hierarchical name. |
-| Formal proofs | Four of the six proofs are bounded (16 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. |
+| Formal proofs | Four of the six proofs are bounded (16 to 24 cycles), and the waiting-class turn of D2H Rsp is covered but not proved (its proof ran past 10 minutes). One writer per line is not proved, because it needs the tag bank, the trackers and the snoop path together. A CQID that is never freed is not checked, only that none is reused early. Link recovery, a snoop that parks on an install, D2H credits and snoops queued behind others are outside the harnesses. The write-tracker harness sends only legal answers to open CQIDs, so illegal messages, including one on lane 1 behind the last answer on lane 0, are checked in simulation only. |
 | Performance monitors | `iny_perf_mon`, `iny_perf_s0` and `iny_perf_replay` reach into the tag banks, the replay buffers and the AXI ports by hierarchical name and assume four banks. Each port's read stall is charged to one bank, not to its oldest operation. |
 | Synthesis front end | The flow's `--keep-hierarchy` read of this yosys-slang drops real drivers of interface-array modport outputs, so `syn/canonicalize.tcl` reads the design again, flat, through the flow's own canonicalize hook. |
