@@ -116,7 +116,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | Deliberate test bugs | `make mutants` | 36 of 36 killed, none waived | |
 | Murphi models | `make rumur` (on the tag write stage before the other changes of this release were merged) | clean: 1,302,399 states (protocol), 2,686,490 (pipeline), 95,774 (liveness), every fix-off copy fails | |
 | CI run on a clean clone, 2 cores | `HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run` | 44.0 minutes, 5,202 CPU-seconds (lint, test and elab 3,375, proofs beside them 496, mutant rows beside them 1,324), 443 passed, 0 failed, on commit 7d4731c, whose RTL and tests are those of this release (the release differs in how the cover checker orders the H2D messages of one cycle), with harness builds and tests of other work on the other six cores | 60 minutes, PASS |
-| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 24.9 minutes, 7,589 CPU-seconds (lint, test and elab 5,060, coverage 10, proofs beside them 887, mutant rows beside them 1,630), 389 passed, 0 failed, on commit ad85dad with one layout on three of the cores | 30 minutes, PASS |
+| CI run on a clean clone, 8 cores | `HOME=$(mktemp -d) CI=true bash .ci/run` | 13.7 minutes, 5,001 CPU-seconds (lint, test and elab 3,171, coverage 4, proofs beside them 502, mutant rows beside them 1,322), 443 passed, 0 failed, on commit 6be4a5e, with a harness build and tests of other work beside it | 30 minutes, PASS |
 
 ## Known issues
 
