@@ -133,7 +133,7 @@ D2H Rsp and that fill's install window was still open at its H2D Req (test plan,
 | `make gls`, `make xreset` | Both ran on the netlist of commit 6401910 and have not run on the RTL of this release or the two before. The 256 KiB netlist synthesis needs about 19 GB (ABC and Yosys together) and the gate-level harness build about 12.6 GB, so each needs the machine nearly alone; `scripts/gls.sh` refuses the build below 13 KiB a cell plus 4 GB free, also when only the tests would run. The gate-level run keeps the scoreboard, the reference model, the host model's checks, the snoop and timeout bounds and the cycle watchdog, and loses the assertions of `rtl/chk`, the cover points and the performance monitors. It has no cell delays, and Verilator is two-state, so unknown values are checked only by `make xreset`, which holds every input idle and watches 34 outputs. The netlist uses one flop type, so the sequential cell check covers one cell. The comparison with the RTL run of the same tests was made by hand. |
 | First-error order of one tick | Only the first TIMEOUT logged of a tick is ordered (lowest CQID), as the specification states, and for read trackers only while nothing else waits in their banks. With a `TIMEOUT_TICK` shorter than the time one tick's write-tracker timeouts take to answer, lower CQIDs of the next tick can be answered before the rest of the earlier tick, so those trackers' bound grows with them (design review H2). A write tracker bound to a reused CQID in the cycle its timeout is picked can log that CQID instead of 4095. A CLFlush tracker whose GO-I arrives while retirements hold back its timeout completes OKAY without TIMEOUT. Write trackers that time out on one tick pass their TIMEOUT events to the log one per cycle, so the last of a large tick reaches it 60 to 90 cycles after the tick, and an event of another source whose cause came more than 32 cycles after the tick can be recorded ahead of it (design review N3). No test shows it. |
 | Read-tracker timeouts in bulk | The specification adds 14 cycles to a read tracker's timeout bound for every other read tracker of its bank timing out on the same tick, and lets a fill's install window grow to `15 + 10r` cycles while timeout installs are due in the bank (design review H5, H6). `rd_timeout_bank_1`, `rd_timeout_banks_1` and `rd_timeout_fills_1` and `_2` check both. The block answers one timeout every 3 to 4 cycles in each bank, so the last SLVERR of a full bank comes about 630 cycles inside its bound. The ports do not show when a timeout install is due, so the harness allows the wider window from 7 tick periods after the address handshake of a read or ownership write that ends with SLVERR until that SLVERR, and while such an operation is open. A snoop placed just after the window catches an install only when it is more than a few cycles late and not the one S0 offers as the snoop arrives. |
-| Two answers of one write tracker in one cycle | The specification does not say whether a message on H2D Rsp lane 1 still finds a write tracker bound when the message on lane 0 of the same cycle was its last answer and it owes no data (GO-I on CleanEvictNoData, GO_WritePull_Drop on CleanEvict), and so whether that message is logged with its line by the write trackers or with address 0 by the H2D input. Nor does it say which of two write-tracker events of one cycle `ERR_FIRST` records. `rsp_lane_pairs_1` and `rsp_lane_late_pull_1` accept either address in the first case (the block logs the line) and expect lane order in the second. |
+| Two answers of one write tracker in one cycle | The specification does not say whether a message on H2D Rsp lane 1 still finds a write tracker bound when the message on lane 0 of the same cycle was its last answer and it owes no data (GO-I on CleanEvictNoData, GO_WritePull_Drop on CleanEvict), and so whether that message is logged with its line by the write trackers or with address 0 by the H2D input. Nor does it say which of two write-tracker events of one cycle `ERR_FIRST` records. `rsp_lane_pairs_1` and `rsp_lane_late_pull_1` accept either address in the first case (the block logs the line) and expect lane order in the second. No test of the suite sends a pull on lane 1 behind the late last answer of an orphaned write tracker; a probe outside the suite did (ItoMWr, DirtyEvict, CleanEvict) and passes. |
 | Two answers of one read or CLFlush tracker in one cycle | No test of the suite sends two H2D Rsp messages for the CQID of a read or CLFlush tracker on lanes 0 and 1 in one cycle, such as a second GO behind the GO. Probes outside the suite sent such pairs for read, CLFlush, CacheFlushed and orphaned trackers (12 to 120 pairs a pattern, seeds 1 and 2, assertions on) and passed on the block before the checker mends of this release, but were not added to it. Their checkers take the messages after the H2D input has dropped the illegal ones, so `a_go_lanes_differ` and `a_go_to_busy` of the read trackers would fail on a second GO that reached a bank. |
 | Late GO-I of an orphaned CacheFlushed in the reference model | A probe outside the suite found that the reference model frees the CacheFlushed request at its timeout and counts its late GO-I as a dropped message, while the specification keeps an orphan until its late message arrives (`ORPHAN_COUNT`) and the block logs nothing for that GO-I. No test of the suite sends it. |
 | Illegal H2D messages beyond the error queue | The H2D input keeps 8 error events in its queue. Beyond that, illegal messages are dropped without being logged or counted, as the specification states. |
